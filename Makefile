@@ -1,0 +1,44 @@
+# Calella-IOCB build targets
+
+TOOLS_DIR := tools
+include $(TOOLS_DIR)/tools.mk
+
+BUILD_DIR ?= build
+LARGE := -GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32
+SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
+VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
+SLANG_LINT := slang --top clb_top -f rtl/clb.f
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+# Lint both builds with both readers
+lint:
+	@echo "lint: verilator, large build"
+	$(VERILATOR_LINT) $(LARGE)
+	@echo "lint: verilator, small build"
+	$(VERILATOR_LINT) $(SMALL)
+	@echo "lint: slang, large build"
+	$(SLANG_LINT) $(LARGE)
+	@echo "lint: slang, small build"
+	$(SLANG_LINT) $(SMALL)
+
+# Run the unit and top-level tests
+test:
+	@mkdir -p $(BUILD_DIR)/test
+	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) dv/run_regress.sh
+
+# Check the elaborated design for latches, loops and bad nets
+elab:
+	@echo "elab: large build"
+	$(ELAB_CMD) $(LARGE)
+	@echo "elab: small build"
+	$(ELAB_CMD) $(SMALL)
+
+# Run the protocol models (outside CI)
+model:
+	model/run.sh $(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)
