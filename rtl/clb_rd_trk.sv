@@ -64,4 +64,651 @@ module clb_rd_trk
   output logic                 o_unexpected
 );
 
+  localparam int RETRY_DEPTH = (NUM_RD + 1) / 2;
+  localparam int RETRY_CNT_W = $clog2(RETRY_DEPTH + 1);
+
+  typedef logic [NUM_RD-1:0] rd_vec_t;
+
+  // Tracker state
+  rd_vec_t               busy_r;
+  rd_vec_t               chk_r;
+  rd_vec_t               pass_r;
+  rd_vec_t               hold_r;
+  rd_vec_t               sent_r;
+  rd_vec_t               retried_r;
+  rd_vec_t               resent_r;
+  rd_vec_t               rx_done_r;
+  rd_vec_t               complete_r;
+  rd_vec_t               err_r;
+  rd_vec_t               head_r;
+  rd_vec_t               tail_r;
+
+  // Tracker payload
+  logic [LINE_ADDR_W-1:0] line_r [NUM_RD];
+  logic [TAG_W-1:0]       tag_r [NUM_RD];
+  logic [MASTER_W-1:0]    master_r [NUM_RD];
+  logic [ID_W-1:0]        id_r [NUM_RD];
+  logic [WR_IDX_W-1:0]    hold_idx_r [NUM_RD];
+  logic [RD_IDX_W-1:0]    next_r [NUM_RD];
+  rd_vec_t                non_secure_r;
+  rd_vec_t                snoop_r;
+
+  // Events of this cycle, one bit per tracker
+  rd_vec_t               alloc_vec;
+  rd_vec_t               chk_vec;
+  rd_vec_t               hold_clear_vec;
+  rd_vec_t               send_vec;
+  rd_vec_t               resend_vec;
+  rd_vec_t               retry_vec;
+  rd_vec_t               rx_done_vec;
+  rd_vec_t               written_vec;
+  rd_vec_t               pick_vec;
+  rd_vec_t               promote_vec;
+  rd_vec_t               rfree_vec;
+
+  // Free offer
+  logic                  offer_valid_r;
+  logic [RD_IDX_W-1:0]   offer_idx_r;
+  rd_vec_t               free_vec;
+  rd_vec_t               offer_vec;
+
+  // Order lists
+  rd_vec_t               tail_hit;
+  logic                  tail_found;
+  logic [RD_IDX_W-1:0]   tail_idx;
+  logic                  new_head;
+
+  // Strong-mode hold release
+  logic                  done_any;
+  logic [WR_IDX_W-1:0]   done_idx;
+
+  // Request pick
+  rd_vec_t               req_elig;
+  rd_vec_t               req_mask_r;
+  rd_vec_t               req_low;
+  rd_vec_t               req_high;
+  rd_vec_t               req_pick;
+  logic                  req_any;
+  logic                  bypass;
+  logic                  resend_ready;
+  logic                  lock_r;
+  logic [RD_IDX_W-1:0]   lock_idx_r;
+  logic                  lock_resend_r;
+  rd_vec_t               sel_vec;
+  logic [RD_IDX_W-1:0]   sel_idx;
+  logic                  sel_resend;
+  logic                  sel_bypass;
+  logic                  sel_snoop;
+  logic                  req_fire;
+
+  // Retry queue, two banks written alternately so that two retries can enter in one cycle
+  logic [RSP_LANES-1:0]  retry_ok;
+  logic [RSP_LANES-1:0]  retry_bad;
+  logic                  retry_wsel_r;
+  logic                  retry_rsel_r;
+  logic [1:0]            retry_push;
+  logic [RD_IDX_W-1:0]   retry_push_idx [2];
+  logic [1:0]            retry_pop;
+  logic [RD_IDX_W-1:0]   retry_head [2];
+  logic [1:0]            retry_empty;
+  logic [1:0]            retry_full;
+  logic [RETRY_CNT_W-1:0] retry_count [2];
+  logic [RD_IDX_W-1:0]   resend_idx;
+  logic                  resend_pending;
+
+  // Read data
+  logic [RD_IDX_W-1:0]   flit_idx;
+  logic                  flit_in_range;
+  logic                  flit_good;
+  logic                  flit_fire;
+  rd_vec_t               waiting_data;
+  logic                  flit_ready;
+  logic                  pkt_open;
+  logic [RD_IDX_W-1:0]   pkt_idx;
+  logic                  pkt_final;
+  logic                  written;
+  logic [RD_IDX_W-1:0]   written_idx;
+  logic                  written_err;
+
+  // Return pick
+  rd_vec_t               ret_elig;
+  rd_vec_t               ret_mask_r;
+  rd_vec_t               ret_low;
+  rd_vec_t               ret_high;
+  logic                  ret_space;
+  logic                  ret_any;
+  logic [RD_IDX_W-1:0]   ret_idx;
+  logic [RD_IDX_W-1:0]   ret_next;
+  logic                  ret_is_tail;
+  logic                  ret_fail;
+  logic                  ret_err;
+
+  logic                  unexpected_r;
+
+  // Lowest set bit of a vector
+  function automatic rd_vec_t lowest(input rd_vec_t vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  // OR-encode a vector that is one-hot or zero
+  function automatic logic [RD_IDX_W-1:0] encode(input rd_vec_t vec);
+    logic [RD_IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < NUM_RD; i++) begin
+      if (vec[i]) begin
+        idx = idx | RD_IDX_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // Decode an index to a one-hot vector
+  function automatic rd_vec_t decode(input logic valid, input logic [RD_IDX_W-1:0] idx);
+    return valid ? (rd_vec_t'(1) << idx) : '0;
+  endfunction
+
+  // Bit of a tracker vector; an index past the last tracker reads zero
+  function automatic logic bit_of(input rd_vec_t vec, input logic [RD_IDX_W-1:0] idx);
+    return (vec & decode(1'b1, idx)) != '0;
+  endfunction
+
+  // Round-robin pick that starts above the last winner
+  function automatic rd_vec_t rr_pick(input rd_vec_t low, input rd_vec_t high);
+    return (high != '0) ? high : low;
+  endfunction
+
+  // Mask of the positions above a one-hot winner
+  function automatic rd_vec_t above(input rd_vec_t win);
+    return ~(win | (win - 1'b1));
+  endfunction
+
+  // Only the fields that a read returns are kept
+  line_desc_t unused_desc;
+  assign unused_desc = i_alloc_desc;
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation and free offer
+
+  assign alloc_vec = decode(i_alloc_rd, i_alloc_rd_idx);
+  assign rfree_vec = decode(i_rfree_valid, i_rfree_idx);
+
+  // Offer the lowest free tracker other than the one taken this cycle
+  assign free_vec  = ~busy_r | rfree_vec;
+  assign offer_vec = i_alloc_rd ? lowest(free_vec & ~decode(1'b1, offer_idx_r)) : lowest(free_vec);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+      offer_idx_r   <= '0;
+    end else begin
+      offer_valid_r <= (offer_vec != '0);
+      offer_idx_r   <= encode(offer_vec);
+    end
+  end
+
+  assign o_free_valid = offer_valid_r && i_rst_n;
+  assign o_free_idx   = offer_idx_r;
+
+  // Find the tail of the ID list that the new line joins
+  always_comb begin
+    for (int i = 0; i < NUM_RD; i++) begin
+      tail_hit[i] = tail_r[i] && (id_r[i] == i_alloc_desc.id);
+    end
+  end
+
+  assign tail_found = (tail_hit != '0);
+  assign tail_idx   = encode(tail_hit);
+
+  // A tail picked in the cycle of the append leaves the new line at the head
+  assign new_head = !tail_found || (ret_any && (ret_idx == tail_idx));
+
+  // ---------------------------------------------------------------------------------------------
+  // Check results and holds
+
+  assign chk_vec = decode(i_chk_valid, i_chk_idx);
+
+  assign done_any = (i_done_vec != '0);
+
+  always_comb begin
+    done_idx = '0;
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (i_done_vec[w]) begin
+        done_idx = done_idx | WR_IDX_W'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_RD; i++) begin
+      hold_clear_vec[i] = hold_r[i] && done_any && (hold_idx_r[i] == done_idx);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Request pick
+
+  // Eligible from registered state; a line checked this cycle can go when nothing else waits
+  assign req_elig = busy_r & chk_r & pass_r & ~hold_r & ~sent_r;
+  assign req_low  = lowest(req_elig);
+  assign req_high = lowest(req_elig & req_mask_r);
+  assign req_pick = rr_pick(req_low, req_high);
+  assign req_any  = (req_elig != '0);
+  assign bypass   = i_chk_valid && i_chk_pass && !bit_of(hold_r, i_chk_idx);
+
+  assign resend_idx     = retry_rsel_r ? retry_head[1] : retry_head[0];
+  assign resend_pending = retry_rsel_r ? !retry_empty[1] : !retry_empty[0];
+  assign resend_ready   = resend_pending && i_credit_avail;
+
+  // Keep an offered request until it is taken, so the payload stays stable
+  always_comb begin
+    sel_resend = 1'b0;
+    sel_bypass = 1'b0;
+    if (lock_r) begin
+      sel_vec    = decode(1'b1, lock_idx_r);
+      sel_resend = lock_resend_r;
+    end else if (resend_ready) begin
+      sel_vec    = decode(1'b1, resend_idx);
+      sel_resend = 1'b1;
+    end else if (req_any) begin
+      sel_vec = req_pick;
+    end else begin
+      sel_vec    = decode(bypass, i_chk_idx);
+      sel_bypass = bypass;
+    end
+  end
+
+  assign sel_idx = encode(sel_vec);
+
+  // Mux the payload by the one-hot selection
+  always_comb begin
+    o_req.line       = '0;
+    o_req.tag        = '0;
+    o_req.master     = '0;
+    o_req.non_secure = 1'b0;
+    sel_snoop        = 1'b0;
+    for (int i = 0; i < NUM_RD; i++) begin
+      if (sel_vec[i]) begin
+        o_req.line       = o_req.line | line_r[i];
+        o_req.tag        = o_req.tag | tag_r[i];
+        o_req.master     = o_req.master | master_r[i];
+        o_req.non_secure = o_req.non_secure | non_secure_r[i];
+        sel_snoop        = sel_snoop | snoop_r[i];
+      end
+    end
+    if (sel_bypass) begin
+      sel_snoop = i_chk_snoop;
+    end
+    o_req.op          = sel_snoop ? OP_READ_ONCE : OP_READ_NO_SNOOP;
+    o_req.txn_id      = {1'b0, TXN_IDX_W'(sel_idx)};
+    o_req.allow_retry = !sel_resend;
+  end
+
+  assign o_req_valid  = (sel_vec != '0) && i_rst_n;
+  assign o_req_resend = sel_resend;
+  assign req_fire     = o_req_valid && i_req_ready;
+  assign send_vec     = (req_fire && !sel_resend) ? sel_vec : '0;
+  assign resend_vec   = (req_fire && sel_resend) ? sel_vec : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r        <= 1'b0;
+      lock_idx_r    <= '0;
+      lock_resend_r <= 1'b0;
+      req_mask_r    <= '0;
+    end else begin
+      lock_r        <= o_req_valid && !i_req_ready;
+      lock_idx_r    <= sel_idx;
+      lock_resend_r <= sel_resend;
+      if (req_fire && !sel_resend) begin
+        req_mask_r <= above(sel_vec);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Retries
+
+  assign waiting_data = busy_r & sent_r & ~retried_r & ~rx_done_r;
+
+  // A retry is expected only for a first request that has no data yet
+  always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) &&
+        bit_of(waiting_data, i_retry_idx[l]) && !bit_of(resent_r, i_retry_idx[l]) &&
+        !(pkt_open && (pkt_idx == i_retry_idx[l]));
+    end
+    if (retry_ok[0] && (i_retry_idx[1] == i_retry_idx[0])) begin
+      retry_ok[1] = 1'b0;
+    end
+    retry_bad = i_retry_valid & ~retry_ok;
+  end
+
+  assign retry_vec = decode(retry_ok[0], i_retry_idx[0]) | decode(retry_ok[1], i_retry_idx[1]);
+
+  // Spread the retries of one cycle over both banks in arrival order
+  always_comb begin
+    retry_push        = '0;
+    retry_push_idx[0] = i_retry_idx[0];
+    retry_push_idx[1] = i_retry_idx[0];
+    if (retry_ok[0] && retry_ok[1]) begin
+      retry_push                    = 2'b11;
+      retry_push_idx[retry_wsel_r]  = i_retry_idx[0];
+      retry_push_idx[!retry_wsel_r] = i_retry_idx[1];
+    end else if (retry_ok != '0) begin
+      retry_push[retry_wsel_r]     = 1'b1;
+      retry_push_idx[retry_wsel_r] = retry_ok[0] ? i_retry_idx[0] : i_retry_idx[1];
+    end
+  end
+
+  assign retry_pop[0] = req_fire && sel_resend && !retry_rsel_r;
+  assign retry_pop[1] = req_fire && sel_resend && retry_rsel_r;
+
+  for (genvar q = 0; q < 2; q++) begin : g_retry_queue
+    clb_fifo #(
+      .WIDTH(RD_IDX_W),
+      .DEPTH(RETRY_DEPTH)
+    ) u_retry_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (retry_push[q]),
+      .i_data (retry_push_idx[q]),
+      .o_full (retry_full[q]),
+      .i_pop  (retry_pop[q]),
+      .o_data (retry_head[q]),
+      .o_empty(retry_empty[q]),
+      .o_count(retry_count[q])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_wsel_r <= 1'b0;
+      retry_rsel_r <= 1'b0;
+    end else begin
+      if (retry_ok[0] != retry_ok[1]) begin
+        retry_wsel_r <= !retry_wsel_r;
+      end
+      if (retry_pop != '0) begin
+        retry_rsel_r <= !retry_rsel_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read data
+
+  assign flit_idx      = i_rxdat.txn_id[RD_IDX_W-1:0];
+  assign flit_in_range = (i_rxdat.txn_id[TXN_ID_W-1:RD_IDX_W] == '0) && (32'(flit_idx) < NUM_RD);
+  assign flit_good     = flit_in_range &&
+                         (pkt_open ? (flit_idx == pkt_idx) : bit_of(waiting_data, flit_idx));
+  assign flit_fire     = i_rxdat_valid && o_rxdat_ready;
+  assign o_rxdat_ready = flit_ready && i_rst_n;
+  assign rx_done_vec   = decode(flit_fire && flit_good && pkt_final, flit_idx);
+  assign written_vec   = decode(written, written_idx);
+
+  clb_rd_rob #(
+    .DATA_W(DATA_W),
+    .NUM_RD(NUM_RD)
+  ) u_rob (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .o_flit_ready      (flit_ready),
+    .i_flit_valid      (flit_fire && flit_good),
+    .i_flit_idx        (flit_idx),
+    .i_flit_beat       (i_rxdat.beat),
+    .i_flit_err        (i_rxdat.err),
+    .i_flit_data       (i_rxdat_data),
+    .o_pkt_open        (pkt_open),
+    .o_pkt_idx         (pkt_idx),
+    .o_pkt_final       (pkt_final),
+    .o_line_written    (written),
+    .o_line_written_idx(written_idx),
+    .o_line_written_err(written_err),
+    .o_ret_space       (ret_space),
+    .i_ret_valid       (ret_any),
+    .i_ret_idx         (ret_idx),
+    .i_ret_fail        (ret_fail),
+    .i_ret_err         (ret_err),
+    .o_rline_valid     (o_rline_valid),
+    .i_rline_ready     (i_rline_ready),
+    .o_rline_idx       (o_rline_idx),
+    .o_rline_data      (o_rline_data),
+    .o_rline_err       (o_rline_err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Return pick
+
+  assign ret_elig = (ret_space ? head_r : '0) & complete_r;
+  assign ret_low  = lowest(ret_elig);
+  assign ret_high = lowest(ret_elig & ret_mask_r);
+  assign pick_vec = rr_pick(ret_low, ret_high);
+  assign ret_any  = (ret_elig != '0);
+  assign ret_idx  = encode(pick_vec);
+
+  // Move the head to the next line of the list at pick
+  always_comb begin
+    ret_next    = '0;
+    ret_is_tail = 1'b0;
+    ret_fail    = 1'b0;
+    ret_err     = 1'b0;
+    for (int i = 0; i < NUM_RD; i++) begin
+      if (pick_vec[i]) begin
+        ret_next    = ret_next | next_r[i];
+        ret_is_tail = ret_is_tail | tail_r[i];
+        ret_fail    = ret_fail | !pass_r[i];
+        ret_err     = ret_err | err_r[i];
+      end
+    end
+  end
+
+  assign promote_vec = decode(ret_any && !ret_is_tail, ret_next);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_mask_r <= '0;
+    end else if (ret_any) begin
+      ret_mask_r <= above(pick_vec);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Tracker state
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r     <= '0;
+      chk_r      <= '0;
+      pass_r     <= '0;
+      hold_r     <= '0;
+      sent_r     <= '0;
+      retried_r  <= '0;
+      resent_r   <= '0;
+      rx_done_r  <= '0;
+      complete_r <= '0;
+      err_r      <= '0;
+      head_r     <= '0;
+      tail_r     <= '0;
+    end else begin
+      for (int i = 0; i < NUM_RD; i++) begin
+        if (rfree_vec[i]) begin
+          busy_r[i]     <= 1'b0;
+          chk_r[i]      <= 1'b0;
+          pass_r[i]     <= 1'b0;
+          hold_r[i]     <= 1'b0;
+          sent_r[i]     <= 1'b0;
+          retried_r[i]  <= 1'b0;
+          resent_r[i]   <= 1'b0;
+          rx_done_r[i]  <= 1'b0;
+          complete_r[i] <= 1'b0;
+          err_r[i]      <= 1'b0;
+          head_r[i]     <= 1'b0;
+          tail_r[i]     <= 1'b0;
+        end else if (alloc_vec[i]) begin
+          busy_r[i]     <= 1'b1;
+          chk_r[i]      <= 1'b0;
+          pass_r[i]     <= 1'b0;
+          hold_r[i]     <= i_hold_valid;
+          sent_r[i]     <= 1'b0;
+          retried_r[i]  <= 1'b0;
+          resent_r[i]   <= 1'b0;
+          rx_done_r[i]  <= 1'b0;
+          complete_r[i] <= 1'b0;
+          err_r[i]      <= 1'b0;
+          head_r[i]     <= new_head;
+          tail_r[i]     <= 1'b1;
+        end else begin
+          // Check result; a failing read is complete at once
+          if (chk_vec[i]) begin
+            chk_r[i]  <= 1'b1;
+            pass_r[i] <= i_chk_pass;
+            if (!i_chk_pass) begin
+              complete_r[i] <= 1'b1;
+              err_r[i]      <= 1'b1;
+            end
+          end
+
+          if (hold_clear_vec[i]) begin
+            hold_r[i] <= 1'b0;
+          end
+
+          // Request and retry
+          if (send_vec[i]) begin
+            sent_r[i] <= 1'b1;
+          end
+          if (retry_vec[i]) begin
+            retried_r[i] <= 1'b1;
+          end
+          if (resend_vec[i]) begin
+            retried_r[i] <= 1'b0;
+            resent_r[i]  <= 1'b1;
+          end
+
+          // Data
+          if (rx_done_vec[i]) begin
+            rx_done_r[i] <= 1'b1;
+          end
+          if (written_vec[i]) begin
+            complete_r[i] <= 1'b1;
+            err_r[i]      <= written_err;
+          end
+
+          // Order list
+          if (pick_vec[i]) begin
+            head_r[i] <= 1'b0;
+          end else if (promote_vec[i]) begin
+            head_r[i] <= 1'b1;
+          end
+          if ((pick_vec[i] && tail_r[i]) || (i_alloc_rd && tail_hit[i])) begin
+            tail_r[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Tracker payload
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_RD; i++) begin
+      if (alloc_vec[i]) begin
+        line_r[i]       <= i_alloc_desc.line;
+        tag_r[i]        <= i_alloc_desc.tag;
+        master_r[i]     <= i_alloc_desc.master;
+        id_r[i]         <= i_alloc_desc.id;
+        non_secure_r[i] <= i_alloc_desc.prot[1];
+        hold_idx_r[i]   <= i_hold_idx;
+      end
+      if (chk_vec[i]) begin
+        snoop_r[i] <= i_chk_snoop;
+      end
+      if (i_alloc_rd && tail_hit[i]) begin
+        next_r[i] <= i_alloc_rd_idx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Status
+
+  assign o_unaccepted = ((busy_r & chk_r & pass_r & ~rx_done_r) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unexpected_r <= 1'b0;
+    end else begin
+      unexpected_r <= (flit_fire && !flit_good) || (retry_bad != '0);
+    end
+  end
+
+  assign o_unexpected = unexpected_r;
+
+`ifndef SYNTHESIS
+  rd_vec_t picked_r;
+
+  // Track returned lines for the checks below
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      picked_r <= '0;
+    end else begin
+      picked_r <= (picked_r | pick_vec) & ~rfree_vec;
+    end
+  end
+
+  alloc_offer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_rd |-> (o_free_valid && (i_alloc_rd_idx == o_free_idx)));
+  alloc_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_rd |-> !busy_r[i_alloc_rd_idx]);
+  offer_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !busy_r[o_free_idx]);
+  chk_busy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chk_valid |-> (busy_r[i_chk_idx] && !chk_r[i_chk_idx]));
+  rfree_picked_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rfree_valid |-> (busy_r[i_rfree_idx] && picked_r[i_rfree_idx]));
+  done_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_done_vec));
+  tail_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_rd |-> $onehot0(tail_hit));
+  sel_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sel_vec));
+  pick_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_vec));
+  req_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_valid && !i_req_ready) |=>
+      (o_req_valid && $stable(
+    o_req
+  ) && $stable(
+    o_req_resend
+  )));
+  req_unsent_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_valid && !o_req_resend) |-> !sent_r[sel_idx]);
+  resend_retried_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_valid && o_req_resend) |-> retried_r[sel_idx]);
+  resend_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_valid && o_req_resend && !lock_r) |-> i_credit_avail);
+  retry_balance_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (retry_full & retry_push & ~retry_pop) == '0);
+  retry_spread_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (retry_count[0] == retry_count[1]) ||
+    (retry_count[retry_rsel_r] == retry_count[!retry_rsel_r] + 1'b1));
+  state_busy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((chk_r | hold_r | sent_r | complete_r | head_r | tail_r) & ~busy_r) == '0);
+  head_unpicked_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & picked_r) == '0);
+  tail_unpicked_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & picked_r) == '0);
+  rxdat_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flit_fire && flit_good) |-> (i_rxdat.last == pkt_final));
+`endif
+
 endmodule
