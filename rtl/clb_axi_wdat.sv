@@ -145,6 +145,9 @@ module clb_axi_wdat
   logic                   out_pop;
 
   // Data complete events
+  logic                   pend_reported_r;
+  logic                   report_at_close;
+  logic                   report_late;
   logic                   wdata_valid_r;
   logic [WR_IDX_W-1:0]    wdata_idx_r;
   logic                   wdata_full_r;
@@ -354,19 +357,34 @@ module clb_axi_wdat
     .o_rdata(ram_rdata)
   );
 
-  // Report each line written
+  // Report each line as it closes, ahead of its buffer write. The slot is read
+  // only after a WriteGrant, many cycles later, and the write waits at most one
+  // cycle for the port, so the line is always in the buffer by then.
+  assign report_at_close = beat_fire && line_close && !pend_valid_r && !slot_empty;
+  assign report_late     = pend_valid_r && !pend_reported_r && !slot_empty;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wdata_valid_r <= 1'b0;
-    end else begin
-      wdata_valid_r <= write_grant;
+      pend_reported_r <= 1'b0;
+    end else if (beat_fire && line_close) begin
+      pend_reported_r <= report_at_close;
+    end else if (report_late) begin
+      pend_reported_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (write_grant) begin
+    if (!i_rst_n) begin
+      wdata_valid_r <= 1'b0;
+    end else begin
+      wdata_valid_r <= report_at_close || report_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (report_at_close || report_late) begin
       wdata_idx_r  <= slot_head;
-      wdata_full_r <= &pend_strb_r;
+      wdata_full_r <= report_at_close ? &merged_strb : &pend_strb_r;
     end
   end
 
@@ -459,6 +477,10 @@ module clb_axi_wdat
     (out_count + OUT_CNT_W'(read_pending_r)) <= OUT_CNT_W'(OUT_DEPTH));
   read_after_write_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     read_grant |-> written_r[cmd_idx_r]);
+  read_not_pending_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_grant && write_want |-> (cmd_idx_r != slot_head));
+  written_reported_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_grant |-> pend_reported_r || report_late);
 `endif
 
 endmodule
