@@ -176,9 +176,9 @@ module clb_axi_req
   assign stamp_stall = read_waiting && ((aw_count_r - oldest_stamp) >= STAMP_GAP);
 
   // Accept AW and AR
-  assign o_awready = accept_en_r && !aw_queue_full && i_bt_free_valid && i_aw_space
+  assign o_awready = i_rst_n && accept_en_r && !aw_queue_full && i_bt_free_valid && i_aw_space
                    && !pend_valid_r[aw_count_r[PENDING_IDX_W-1:0]] && !stamp_stall;
-  assign o_arready = accept_en_r && !ar_queue_full;
+  assign o_arready = i_rst_n && accept_en_r && !ar_queue_full;
   assign aw_fire   = i_awvalid && o_awready;
   assign ar_fire   = i_arvalid && o_arready;
 
@@ -413,7 +413,7 @@ module clb_axi_req
   // verilog_format: off
   // Ready low through reset
   reset_ready_a : assert property (@(posedge i_clk)
-    $past(!i_rst_n) |-> !o_awready && !o_arready);
+    !i_rst_n |-> !o_awready && !o_arready);
 
   // AXI masters hold a request until it is accepted
   aw_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
