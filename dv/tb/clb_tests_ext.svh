@@ -1,0 +1,8 @@
+// Further ordering, error and register tests
+
+  task automatic run_ext_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
