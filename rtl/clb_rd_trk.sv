@@ -109,8 +109,19 @@ module clb_rd_trk
   // Free offer
   logic                  offer_valid_r;
   logic [RD_IDX_W-1:0]   offer_idx_r;
-  rd_vec_t               free_vec;
   rd_vec_t               offer_vec;
+  rd_vec_t               offer_vec_r;
+  rd_vec_t               offer_first;
+  rd_vec_t               offer_second;
+  rd_vec_t               base_vec;
+  logic [RD_IDX_W-1:0]   base_idx;
+  rd_vec_t               base_avail;
+  logic                  base_valid;
+  rd_vec_t               rfree_below;
+  logic                  rfree_wins;
+  rd_vec_t               req_mask_nxt;
+  rd_vec_t               ret_ready;
+  rd_vec_t               ret_masked;
 
   // Order lists
   rd_vec_t               tail_hit;
@@ -171,7 +182,6 @@ module clb_rd_trk
   logic                  written_err;
 
   // Return pick
-  rd_vec_t               ret_elig;
   rd_vec_t               ret_mask_r;
   rd_vec_t               ret_low;
   rd_vec_t               ret_high;
@@ -222,6 +232,16 @@ module clb_rd_trk
     return ~(win | (win - 1'b1));
   endfunction
 
+  // Mask of the positions above the lowest set bit, taken from the vector itself
+  function automatic rd_vec_t above_lowest(input rd_vec_t vec);
+    return ~(vec ^ (vec - 1'b1));
+  endfunction
+
+  // Mask of the positions above an index
+  function automatic rd_vec_t above_index(input logic [RD_IDX_W-1:0] idx);
+    return ~rd_vec_t'(0) << (idx + 1'b1);
+  endfunction
+
   // Only the fields that a read returns are kept
   line_desc_t unused_desc;
   assign unused_desc = i_alloc_desc;
@@ -233,16 +253,27 @@ module clb_rd_trk
   assign rfree_vec = decode(i_rfree_valid, i_rfree_idx);
 
   // Offer the lowest free tracker other than the one taken this cycle
-  assign free_vec  = ~busy_r | rfree_vec;
-  assign offer_vec = i_alloc_rd ? lowest(free_vec & ~decode(1'b1, offer_idx_r)) : lowest(free_vec);
+  assign offer_first  = lowest(~busy_r);
+  assign offer_second = lowest(~busy_r & ~offer_vec_r);
+  assign base_vec     = i_alloc_rd ? offer_second : offer_first;
+  assign base_avail   = i_alloc_rd ? (~busy_r & ~offer_vec_r) : ~busy_r;
+  assign base_valid   = (base_avail != '0);
+  assign base_idx     = i_alloc_rd ? encode(offer_second) : encode(offer_first);
+  assign rfree_below  = ~(~rd_vec_t'(0) << i_rfree_idx);
+  assign rfree_wins   = i_rfree_valid && (32'(i_rfree_idx) < NUM_RD) &&
+                        !(i_alloc_rd && (i_rfree_idx == offer_idx_r)) &&
+                        ((base_avail & rfree_below) == '0);
+  assign offer_vec    = rfree_wins ? rfree_vec : base_vec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_valid_r <= 1'b0;
       offer_idx_r   <= '0;
+      offer_vec_r   <= rd_vec_t'(1);
     end else begin
-      offer_valid_r <= (offer_vec != '0);
-      offer_idx_r   <= encode(offer_vec);
+      offer_valid_r <= rfree_wins || base_valid;
+      offer_idx_r   <= rfree_wins ? i_rfree_idx : base_idx;
+      offer_vec_r   <= offer_vec;
     end
   end
 
@@ -319,6 +350,18 @@ module clb_rd_trk
 
   assign sel_idx = encode(sel_vec);
 
+  // Next round-robin mask, from the words that the pick starts from
+  always_comb begin
+    if (lock_r) begin
+      req_mask_nxt = above_index(lock_idx_r);
+    end else if (req_any) begin
+      req_mask_nxt = ((req_elig & req_mask_r) != '0) ? above_lowest(req_elig & req_mask_r)
+                                                      : above_lowest(req_elig);
+    end else begin
+      req_mask_nxt = above_index(i_chk_idx);
+    end
+  end
+
   // Mux the payload by the one-hot selection
   always_comb begin
     o_req.line       = '0;
@@ -360,7 +403,7 @@ module clb_rd_trk
       lock_idx_r    <= sel_idx;
       lock_resend_r <= sel_resend;
       if (req_fire && !sel_resend) begin
-        req_mask_r <= above(sel_vec);
+        req_mask_r <= req_mask_nxt;
       end
     end
   end
@@ -479,11 +522,12 @@ module clb_rd_trk
   // ---------------------------------------------------------------------------------------------
   // Return pick
 
-  assign ret_elig = (ret_space ? head_r : '0) & complete_r;
-  assign ret_low  = lowest(ret_elig);
-  assign ret_high = lowest(ret_elig & ret_mask_r);
-  assign pick_vec = rr_pick(ret_low, ret_high);
-  assign ret_any  = (ret_elig != '0);
+  assign ret_ready  = head_r & complete_r;
+  assign ret_masked = ret_ready & ret_mask_r;
+  assign ret_low    = lowest(ret_ready);
+  assign ret_high   = lowest(ret_masked);
+  assign pick_vec   = ret_space ? rr_pick(ret_low, ret_high) : '0;
+  assign ret_any    = ret_space && (ret_ready != '0);
   assign ret_idx  = encode(pick_vec);
 
   // Move the head to the next line of the list at pick
@@ -508,7 +552,7 @@ module clb_rd_trk
     if (!i_rst_n) begin
       ret_mask_r <= '0;
     end else if (ret_any) begin
-      ret_mask_r <= above(pick_vec);
+      ret_mask_r <= (ret_masked != '0) ? above_lowest(ret_masked) : above_lowest(ret_ready);
     end
   end
 
