@@ -4,4 +4,10 @@
 SIM_RUN := $(TOOLS_DIR)/sim_run.sh
 
 # Structural lint of the elaborated design
-ELAB_CMD = gatesyn lint --top clb_top --rules chip --no-latches -f rtl/clb.f
+FLOW_HOME ?= /opt/orfs/flow
+RAM_MACROS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
+ELAB_CMD = gatesyn lint --top clb_top --rules chip --no-latches --ours $(RAM_MACROS) --empty-blackboxes -f rtl/clb.f
+
+# Synthesis and timing at the slow corner: $(SYNTH_CMD) out=DIR -GNAME=VALUE..
+SYNTH_THREADS ?= 1
+SYNTH_CMD = FLOW_HOME=$(FLOW_HOME) gatesyn $(TOOLS_DIR)/synth.tcl sdc=syn/constraints.sdc files=rtl/clb.f threads=$(SYNTH_THREADS)
