@@ -9,7 +9,7 @@ SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
 SLANG_LINT := slang --top clb_top -f rtl/clb.f
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab synth model clean
 
 all: lint test elab
 
@@ -35,6 +35,11 @@ elab:
 	$(ELAB_CMD) $(LARGE)
 	@echo "elab: small build"
 	$(ELAB_CMD) $(SMALL)
+
+# Synthesize the large build and time it at the slow corner
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	$(SYNTH_CMD) out=$(BUILD_DIR)/synth $(LARGE)
 
 # Run the protocol models (outside CI)
 model:
