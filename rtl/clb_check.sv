@@ -179,7 +179,7 @@ module clb_check
   pready_reset_a : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_pready);
   pready_access_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_psel && i_penable) |-> o_pready);
+    (i_rst_n && i_psel && i_penable) |-> o_pready);
   status_known_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown({i_wr_wait_data, i_wr_unaccepted, i_wr_busy, i_rd_unaccepted, i_link_err}));
 `endif

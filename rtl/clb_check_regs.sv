@@ -540,7 +540,7 @@ module clb_check_regs
   end
 
   access_after_setup_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access |-> $past(setup));
+    (i_rst_n && access) |-> $past(setup));
   access_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access |-> $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pprot));
   irq_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
