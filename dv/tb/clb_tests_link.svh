@@ -1,0 +1,664 @@
+// Link and ordering tests
+
+  localparam int LINK_SIZE = $clog2(DATA_W / 8);
+  localparam bit [39:0] LINK_BASE = 40'h00_2000_0000;
+
+  longint link_w_beats;
+  longint link_r_beats;
+  bit [1:0] link_bresp[256];
+  bit       link_bresp_seen[256];
+
+  // Count accepted W beats and R beats
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wvalid && wready) link_w_beats <= link_w_beats + 1;
+      if (rvalid && rready) link_r_beats <= link_r_beats + 1;
+      if (bvalid && bready) begin
+        link_bresp[bid] <= bresp;
+        link_bresp_seen[bid] <= 1'b1;
+      end
+    end
+  end
+
+  function automatic bit [39:0] link_addr(int line_index);
+    return LINK_BASE + 40'(line_index) * 40'd64;
+  endfunction
+
+  function automatic bit [33:0] link_line(bit [39:0] addr);
+    return 34'(addr >> 6);
+  endfunction
+
+  // Queue one write of whole lines, random data, all strobes set
+  task automatic link_write(bit [7:0] id, bit [39:0] addr, int lines, bit [2:0] prot = 3'b000,
+                            bit [5:0] axi_user = 6'd0);
+    bit [DATA_W-1:0] data[$];
+    bit [STRB_W-1:0] strb[$];
+    for (int n = 0; n < lines * BEATS_PER_LINE; n++) begin
+      bit [DATA_W-1:0] beat;
+      for (int k = 0; k < DATA_W / 32; k++) beat[32*k+:32] = $urandom;
+      data.push_back(beat);
+      strb.push_back('1);
+    end
+    axi_write(id, addr, lines * BEATS_PER_LINE - 1, LINK_SIZE, 1, prot, axi_user, data, strb);
+  endtask
+
+  // Queue one write of whole lines with random strobes
+  task automatic link_write_partial(bit [7:0] id, bit [39:0] addr, int lines);
+    bit [DATA_W-1:0] data[$];
+    bit [STRB_W-1:0] strb[$];
+    for (int n = 0; n < lines * BEATS_PER_LINE; n++) begin
+      bit [DATA_W-1:0] beat;
+      bit [STRB_W-1:0] mask;
+      for (int k = 0; k < DATA_W / 32; k++) beat[32*k+:32] = $urandom;
+      for (int k = 0; k < STRB_W; k++) mask[k] = ($urandom_range(0, 3) != 0);
+      data.push_back(beat);
+      strb.push_back(mask);
+    end
+    axi_write(id, addr, lines * BEATS_PER_LINE - 1, LINK_SIZE, 1, 3'b000, 6'd0, data, strb);
+  endtask
+
+  task automatic link_read(bit [7:0] id, bit [39:0] addr, int lines);
+    axi_read(id, addr, lines * BEATS_PER_LINE - 1, LINK_SIZE, 1, 3'b000, 6'd0);
+  endtask
+
+  // Home log queries, -1 when absent
+  function automatic longint link_req_cycle(bit [39:0] addr, bit allow_retry, int nth = 0);
+    int seen = 0;
+    foreach (u_home.req_log[i]) begin
+      if (u_home.req_log[i].line == link_line(addr) && u_home.req_log[i].allow_retry == allow_retry) begin
+        if (seen == nth) return u_home.req_log[i].cycle;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic longint link_grant_cycle(bit [39:0] addr, int nth = 0);
+    int seen = 0;
+    foreach (u_home.grant_log[i]) begin
+      if (u_home.grant_log[i].line == link_line(addr)) begin
+        if (seen == nth) return u_home.grant_log[i].cycle;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic longint link_ack_cycle(bit [39:0] addr, int nth = 0);
+    int seen = 0;
+    foreach (u_home.ack_log[i]) begin
+      if (u_home.ack_log[i].line == link_line(addr)) begin
+        if (seen == nth) return u_home.ack_log[i].cycle;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int link_req_op(bit [39:0] addr);
+    foreach (u_home.req_log[i]) if (u_home.req_log[i].line == link_line(addr)) return int'(u_home.req_log[i].op);
+    return -1;
+  endfunction
+
+  // Check a before b, both present
+  function automatic void link_expect_before(string what_a, longint a, string what_b, longint b);
+    if (a < 0 || b < 0) tb_error($sformatf("%s (cycle %0d) or %s (cycle %0d) never happened", what_a, a, what_b, b));
+    else if (!(a < b)) tb_error($sformatf("%s at cycle %0d is not before %s at cycle %0d", what_a, a, what_b, b));
+    else $display("[%0d] link: %s (%0d) before %s (%0d)", cycle, what_a, a, what_b, b);
+  endfunction
+
+  task automatic link_wait_grant(bit [39:0] addr);
+    while (link_grant_cycle(addr) < 0) @(posedge clk);
+  endtask
+
+  // Re-sent writes against allocation order: when a CreditGrant arrives, no older retried write may be
+  // passed over. Writes are given by address in allocation order, a repeated address meaning its next write.
+  task automatic link_check_credit_age(bit [39:0] order[]);
+    bit [7:0] txn[$];
+    longint retry_at[$];
+    longint resent_at[$];
+    int checked;
+    foreach (order[k]) begin
+      int nth;
+      nth = 0;
+      for (int m = 0; m < k; m++) if (order[m] == order[k]) nth++;
+      txn.push_back(8'hFF);
+      foreach (u_home.req_log[i]) begin
+        if (u_home.req_log[i].line == link_line(order[k]) && u_home.req_log[i].allow_retry) begin
+          if (nth == 0) begin
+            txn[k] = u_home.req_log[i].txn_id;
+            break;
+          end
+          nth--;
+        end
+      end
+      retry_at.push_back(-1);
+      resent_at.push_back(-1);
+      foreach (u_home.rsp_log[i])
+        if (u_home.rsp_log[i].rsp.kind == RSP_RETRY && u_home.rsp_log[i].rsp.txn_id == txn[k] && retry_at[k] < 0)
+          retry_at[k] = u_home.rsp_log[i].cycle;
+      foreach (u_home.req_log[i])
+        if (!u_home.req_log[i].allow_retry && u_home.req_log[i].txn_id == txn[k] && resent_at[k] < 0)
+          resent_at[k] = u_home.req_log[i].cycle;
+      $display("[%0d] link: write %0d line %0h txn %02h retried at %0d, re-sent at %0d", cycle, k,
+               link_line(order[k]), txn[k], retry_at[k], resent_at[k]);
+    end
+    checked = 0;
+    foreach (order[k]) begin
+      longint grant_at;
+      if (resent_at[k] < 0) continue;
+      grant_at = -1;
+      foreach (u_home.rsp_log[i])
+        if (u_home.rsp_log[i].rsp.kind == RSP_CREDIT_GRANT && u_home.rsp_log[i].rsp.cls == CLASS_WRITE &&
+            u_home.rsp_log[i].cycle < resent_at[k])
+          grant_at = u_home.rsp_log[i].cycle;
+      for (int m = 0; m < k; m++) begin
+        if (retry_at[m] >= 0 && retry_at[m] < grant_at && (resent_at[m] < 0 || resent_at[m] > resent_at[k]))
+          tb_error($sformatf("write %0d re-sent at %0d ahead of older retried write %0d (Retry at %0d)", k,
+                             resent_at[k], m, retry_at[m]));
+      end
+      checked++;
+    end
+    if (checked == 0) tb_error("no write was re-sent");
+  endtask
+
+  // Registers
+  task automatic link_commit(bit strong_mode);
+    bit slverr;
+    bit [31:0] value;
+    apb_write(12'h008, {31'd0, strong_mode}, 3'b000, slverr);
+    if (slverr) tb_error("CTRL write returned PSLVERR");
+    apb_write(12'h00C, 32'd1, 3'b000, slverr);
+    do apb_read(12'h00C, value, 3'b000, slverr);
+    while (value[0]);
+    apb_read(12'h010, value, 3'b000, slverr);
+    if (value != {29'd0, strong_mode, 2'b00})
+      tb_error($sformatf("STATUS %08h after commit, expected STRONG_ACTIVE %0b and no LINK_ERR", value, strong_mode));
+    $display("[%0d] link: commit done, strong mode %0b", cycle, strong_mode);
+  endtask
+
+  task automatic link_region(int n, bit [39:0] base, bit [39:0] size, bit [31:0] region_attr);
+    bit slverr;
+    bit [11:0] at;
+    bit [31:0] words[5];
+    at = 12'h400 + 12'(n * 32);
+    words = '{32'(base) & 32'hFFFF_FFC0, 32'(base >> 32), 32'(size) & 32'hFFFF_FFC0, 32'(size >> 32), region_attr};
+    foreach (words[k]) begin
+      apb_write(at + 12'(4 * k), words[k], 3'b000, slverr);
+      if (slverr) tb_error($sformatf("region register %03h write returned PSLVERR", at + 12'(4 * k)));
+    end
+  endtask
+
+  // Home settings shared by the directed tests
+  task automatic link_home_default();
+    u_home.set_trackers(16);
+    u_home.set_grant_latency(10, 20);
+    u_home.set_comp_latency(2, 6);
+    u_home.set_retry(0, 4, 12, 8, 24);
+    u_home.set_credits(8, 8, 8);
+  endtask
+
+  // Oldest write retried after three younger writes of its chain are granted
+  task automatic link_oldest_retried();
+    bit [39:0] a[4];
+    link_home_default();
+    foreach (a[k]) a[k] = link_addr(k);
+    u_home.force_retry(a[0], 1, 300);
+    $display("[%0d] link: four writes on id 1, the first retried with a late credit", cycle);
+    foreach (a[k]) link_write(8'h01, a[k], 1);
+    wait_idle();
+    if (link_req_cycle(a[0], 0) < 0) tb_error("the oldest write was never re-sent");
+    for (int k = 1; k < 4; k++) begin
+      link_expect_before($sformatf("first request of younger write %0d", k), link_req_cycle(a[k], 1),
+                         "re-sent oldest write", link_req_cycle(a[0], 0));
+      link_expect_before($sformatf("grant of younger write %0d", k), link_grant_cycle(a[k]),
+                         "re-sent oldest write", link_req_cycle(a[0], 0));
+      link_expect_before($sformatf("CompAck of write %0d", k - 1), link_ack_cycle(a[k-1]),
+                         $sformatf("CompAck of write %0d", k), link_ack_cycle(a[k]));
+    end
+  endtask
+
+  // A failing write between two passing writes of one chain
+  task automatic link_fail_middle();
+    bit [39:0] a[3];
+    link_home_default();
+    foreach (a[k]) a[k] = link_addr(16 + k);
+    link_region(0, a[1], 40'd64, 32'h0000_FF03);
+    link_commit(1'b0);
+    u_home.force_retry(a[0], 1, 80);
+    $display("[%0d] link: pass, fail (non-secure to a secure region), pass on id 2", cycle);
+    link_write(8'h02, a[0], 1);
+    link_write(8'h02, a[1], 1, 3'b010);
+    link_write(8'h02, a[2], 1);
+    wait_idle();
+    if (link_req_cycle(a[1], 1) >= 0 || link_req_cycle(a[1], 0) >= 0)
+      tb_error("the failing write sent a request");
+    link_expect_before("CompAck of the first write", link_ack_cycle(a[0]), "CompAck of the third write",
+                       link_ack_cycle(a[2]));
+    link_expect_before("first request of the third write", link_req_cycle(a[2], 1),
+                       "re-sent first write", link_req_cycle(a[0], 0));
+  endtask
+
+  // Two writes to one line, the first retried, in one chain or two
+  task automatic link_same_line(bit two_chains);
+    bit [39:0] a;
+    link_home_default();
+    a = link_addr(32);
+    u_home.force_retry(a, 1, 60);
+    $display("[%0d] link: two writes to one line on %s, the first retried", cycle,
+             two_chains ? "ids 3 and 4" : "id 3");
+    link_write(8'h03, a, 1);
+    link_write(two_chains ? 8'h04 : 8'h03, a, 1);
+    wait_idle();
+    link_expect_before("grant of the first write", link_grant_cycle(a, 0), "request of the second write",
+                       link_req_cycle(a, 1, 1));
+    link_expect_before("CompAck of the first write", link_ack_cycle(a, 0), "CompAck of the second write",
+                       link_ack_cycle(a, 1));
+  endtask
+
+  // Strong-mode read to a line that an older write still holds
+  task automatic link_strong_read_held();
+    bit [39:0] a;
+    bit [39:0] b;
+    link_home_default();
+    a = link_addr(40);
+    b = link_addr(41);
+    link_commit(1'b1);
+    u_home.force_retry(b, 1, 200);
+    $display("[%0d] link: strong mode, write B retried, write A granted and held, then read A", cycle);
+    link_write(8'h05, b, 1);
+    link_write(8'h06, a, 1);
+    link_wait_grant(a);
+    link_read(8'h07, a, 1);
+    wait_idle();
+    link_expect_before("CompAck of the older retried write", link_ack_cycle(b), "CompAck of the held write",
+                       link_ack_cycle(a));
+    link_expect_before("CompAck of the held write", link_ack_cycle(a), "read request to its line",
+                       link_req_cycle(a, 1, 1));
+    link_commit(1'b0);
+  endtask
+
+  // Many chains, retries and same-line collisions on a 4-tracker home
+  task automatic link_stress(bit strong_mode);
+    int bursts;
+    link_home_default();
+    u_home.set_trackers(4);
+    u_home.set_grant_latency(2, 30);
+    u_home.set_comp_latency(0, 8);
+    u_home.set_retry(35, 2, 12, 2, 24);
+    u_home.set_credits(3, 2, 2);
+    if (strong_mode) link_commit(1'b1);
+    bursts = 0;
+    $display("[%0d] link: stress, 4 trackers, 35%% retries, 4 write ids, 2 read ids, 24 lines", cycle);
+    for (int n = 0; n < 160; n++) begin
+      int kind;
+      int line;
+      int lines;
+      kind = $urandom_range(0, 9);
+      line = $urandom_range(0, 23);
+      lines = $urandom_range(1, 3);
+      if (kind < 4) link_write(8'(16 + kind), link_addr(64 + line), lines);
+      else if (kind < 7) link_write_partial(8'(16 + kind - 4), link_addr(64 + line), lines);
+      else link_read(8'(32 + kind % 2), link_addr(64 + (line & ~1) + kind % 2), 1);
+      bursts++;
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 20)) @(posedge clk);
+    end
+    wait_idle();
+    u_home.report();
+    if (u_home.stat_retries == 0) tb_error("stress run made no retries");
+    if (strong_mode) link_commit(1'b0);
+  endtask
+
+  // Tight link credits, error injection and retries on a 4-tracker home
+  task automatic link_stress_tight();
+    int comp_errors;
+    int read_errors;
+    link_home_default();
+    u_home.set_trackers(4);
+    u_home.set_grant_latency(1, 12);
+    u_home.set_comp_latency(0, 3);
+    u_home.set_retry(50, 1, 6, 1, 10);
+    u_home.set_credits(1, 1, 1);
+    u_home.set_error_range(1'b1, link_addr(64), link_addr(68));
+    u_home.set_error_range(1'b0, link_addr(300), link_addr(420));
+    $display("[%0d] link: one credit per channel, 50%% retries, write errors on 4 of 24 lines, read errors on own lines",
+             cycle);
+
+    // Give each read id its own lines and failing reads lines read once only, because the model cannot
+    // tell apart two reads of one line from different ids
+    for (int n = 0; n < 120; n++) begin
+      int kind;
+      int line;
+      kind = $urandom_range(0, 6);
+      line = $urandom_range(0, 23);
+      if (kind < 3) link_write(8'(16 + kind), link_addr(64 + line), $urandom_range(1, 2));
+      else if (kind < 4) link_write_partial(8'h13, link_addr(64 + line), 1);
+      else if (kind < 6) link_read(8'(32 + kind % 2), link_addr(64 + (line & ~1) + kind % 2), 1);
+      else link_read(8'h22, link_addr(300 + n), 1);
+    end
+    wait_idle();
+    u_home.set_error_range(1'b1, 40'd0, 40'd0);
+    u_home.set_error_range(1'b0, 40'd0, 40'd0);
+    u_home.report();
+
+    // Make sure both kinds of injected error were seen
+    comp_errors = 0;
+    read_errors = 0;
+    foreach (u_home.rsp_log[i]) if (u_home.rsp_log[i].rsp.kind == RSP_COMP && u_home.rsp_log[i].rsp.err) comp_errors++;
+    foreach (u_home.read_log[i]) if (u_home.read_log[i].err) read_errors++;
+    $display("[%0d] link: %0d Comp errors, %0d read lines with errors", cycle, comp_errors, read_errors);
+    if (comp_errors == 0 || read_errors == 0) tb_error("error injection did not reach both directions");
+  endtask
+
+  // R5: write credits go to the oldest retried write by allocation age
+  task automatic link_r5_credit_age();
+    bit [39:0] a;
+    bit [39:0] w[4];
+    link_home_default();
+    u_home.set_trackers(4);
+    a = link_addr(100);
+    foreach (w[k]) w[k] = link_addr(101 + k);
+    u_home.force_retry(a, 1, 150);
+    foreach (w[k]) u_home.force_retry(w[k], 1, 10);
+    $display("[%0d] link: W0 to A retried, W1 to A held, W2..W5 retried and granted first", cycle);
+    link_write(8'h30, a, 1);
+    link_write(8'h31, a, 1);
+    foreach (w[k]) link_write(8'h32, w[k], 1);
+    wait_idle();
+
+    // Each write credit goes to the oldest retried write in allocation order
+    begin
+      bit [39:0] order[6];
+      order = '{a, a, w[0], w[1], w[2], w[3]};
+      link_check_credit_age(order);
+    end
+    link_expect_before("grant of W0", link_grant_cycle(a, 0), "request of W1", link_req_cycle(a, 1, 1));
+  endtask
+
+  // R6: a retried non-snooped write and snooped younger writes of its chain, 4 trackers
+  task automatic link_r6_class();
+    bit [39:0] a;
+    bit [39:0] w[4];
+    link_home_default();
+    u_home.set_trackers(4);
+    u_home.set_retry(20, 4, 12, 8, 24);
+    a = link_addr(120);
+    foreach (w[k]) w[k] = link_addr(121 + k);
+    link_region(1, a, 40'd64, 32'h0000_FF01);
+    link_commit(1'b0);
+    u_home.force_retry(a, 1, 60);
+    $display("[%0d] link: non-snooped W1 retried, snooped W2..W5 behind it on id 8", cycle);
+    link_write(8'h08, a, 1);
+    foreach (w[k]) link_write(8'h08, w[k], 1);
+    wait_idle();
+    if (link_req_op(a) != int'(clb_link_pkg::OP_WRITE_NO_SNOOP)) tb_error($sformatf("W1 sent as op %0d, expected WriteNoSnoop", link_req_op(a)));
+    foreach (w[k]) begin
+      if (link_req_op(w[k]) != int'(clb_link_pkg::OP_WRITE_UNIQUE_FULL))
+        tb_error($sformatf("W%0d sent as op %0d, expected WriteUniqueFull", k + 2, link_req_op(w[k])));
+      link_expect_before("CompAck of W1", link_ack_cycle(a), $sformatf("CompAck of W%0d", k + 2), link_ack_cycle(w[k]));
+    end
+  endtask
+
+  // R8: a held write and its younger chain members must not fill the home
+  task automatic link_r8_inorder();
+    bit [39:0] l;
+    bit [39:0] x[4];
+    link_home_default();
+    u_home.set_trackers(4);
+    l = link_addr(140);
+    foreach (x[k]) x[k] = link_addr(141 + k);
+    u_home.force_retry(l, 1, 200);
+    $display("[%0d] link: Y0 to L retried on id 9, O to L and X1..X4 on id 10", cycle);
+    link_write(8'h09, l, 1);
+    link_write(8'h0A, l, 1);
+    foreach (x[k]) link_write(8'h0A, x[k], 1);
+    wait_idle();
+    link_expect_before("grant of Y0", link_grant_cycle(l, 0), "request of O", link_req_cycle(l, 1, 1));
+    foreach (x[k])
+      link_expect_before("request of O", link_req_cycle(l, 1, 1), $sformatf("request of X%0d", k + 1),
+                         link_req_cycle(x[k], 1));
+  endtask
+
+  // R10: two responses in one cycle on both RXRSP lanes
+  task automatic link_r10_dual_rsp();
+    int dual_before;
+    int both_lanes;
+    link_home_default();
+    u_home.set_trackers(64);
+    u_home.set_grant_latency(1, 6);
+    u_home.set_comp_latency(0, 2);
+    u_home.set_retry(10, 1, 6, 1, 8);
+    dual_before = u_home.stat_dual_rsp;
+    $display("[%0d] link: 4 ids of short writes with fast grants and Comps", cycle);
+    for (int n = 0; n < 120; n++) link_write(8'(64 + n % 4), link_addr(200 + n), 1);
+    wait_idle();
+
+    // Count cycles with a flit on both lanes
+    both_lanes = 0;
+    for (int i = 1; i < u_home.rsp_log.size(); i++)
+      if (u_home.rsp_log[i].cycle == u_home.rsp_log[i-1].cycle && u_home.rsp_log[i].lane != u_home.rsp_log[i-1].lane)
+        both_lanes++;
+    $display("[%0d] link: %0d cycles carried two responses", cycle, u_home.stat_dual_rsp - dual_before);
+    if (both_lanes == 0 || u_home.stat_dual_rsp == dual_before) tb_error("no cycle carried responses on both lanes");
+  endtask
+
+  // R15: a commit that changes the mode in mid-burst keeps the burst's error
+  task automatic link_r15_mode_change();
+    bit [39:0] a;
+    bit slverr;
+    bit [31:0] value;
+    longint done;
+    int lines_before;
+    int lines_after;
+    link_home_default();
+    u_home.set_trackers(128);
+    u_home.set_grant_latency(150, 200);
+    a = link_addr(512);
+    link_region(2, a, 40'd64, 32'h0000_FF03);
+    link_commit(1'b0);
+    $display("[%0d] link: 256-beat burst whose first line fails, mode change committed in mid-burst", cycle);
+    link_write(8'h0B, a, 256 / BEATS_PER_LINE, 3'b010);
+    repeat (40) @(posedge clk);
+    apb_write(12'h008, 32'd1, 3'b000, slverr);
+    if (slverr) tb_error("CTRL write returned PSLVERR");
+    apb_write(12'h00C, 32'd1, 3'b000, slverr);
+    if (slverr) tb_error("COMMIT write returned PSLVERR");
+    apb_read(12'h00C, value, 3'b000, slverr);
+    if (!value[0]) tb_error("commit was not busy while a burst was in flight");
+    while (value[0]) apb_read(12'h00C, value, 3'b000, slverr);
+    done = cycle;
+    wait_idle();
+    apb_read(12'h010, value, 3'b000, slverr);
+    if (value != 32'h4) tb_error($sformatf("STATUS %08h after the burst, expected only STRONG_ACTIVE", value));
+
+    // The burst must straddle the commit and end with SLVERR
+    lines_before = 0;
+    lines_after = 0;
+    foreach (u_home.req_log[i]) begin
+      if (u_home.req_log[i].line > link_line(a) && u_home.req_log[i].line < link_line(a) + 34'(256 / BEATS_PER_LINE)) begin
+        if (u_home.req_log[i].cycle < done) lines_before++;
+        else lines_after++;
+      end
+    end
+    $display("[%0d] link: commit done at %0d, %0d line requests before it and %0d after", cycle, done, lines_before, lines_after);
+    if (lines_before == 0 || lines_after == 0) tb_error("the commit did not cut the burst");
+    if (!link_bresp_seen[8'h0B] || link_bresp[8'h0B] != 2'b10)
+      tb_error($sformatf("BRESP of the cut burst is %0d (seen %0b), expected SLVERR", link_bresp[8'h0B],
+                         link_bresp_seen[8'h0B]));
+    link_commit(1'b0);
+  endtask
+
+  // R17: a retried write does not hold back the requests of younger writes
+  task automatic link_r17_no_block();
+    bit [39:0] a[6];
+    link_home_default();
+    foreach (a[k]) a[k] = link_addr(160 + k);
+    u_home.force_retry(a[0], 1, 250);
+    $display("[%0d] link: W0 retried with a late credit, W1..W5 on id 12 and reads on id 13", cycle);
+    foreach (a[k]) link_write(8'h0C, a[k], 1);
+    link_read(8'h0D, link_addr(170), 4);
+    wait_idle();
+    for (int k = 1; k < 6; k++)
+      link_expect_before($sformatf("request of W%0d", k), link_req_cycle(a[k], 1), "re-sent W0",
+                         link_req_cycle(a[0], 0));
+    link_expect_before("read request", link_req_cycle(link_addr(170), 1), "re-sent W0", link_req_cycle(a[0], 0));
+  endtask
+
+  // Measure beats per cycle over a window after warm-up
+  task automatic link_measure(bit is_write, longint warm, longint window, output real ratio,
+                              output longint beats, output longint cycles);
+    longint b0;
+    longint c0;
+    if (is_write) begin
+      while (link_w_beats < warm) @(posedge clk);
+      b0 = link_w_beats;
+      c0 = cycle;
+      while (link_w_beats < warm + window) @(posedge clk);
+      beats = link_w_beats - b0;
+    end else begin
+      while (link_r_beats < warm) @(posedge clk);
+      b0 = link_r_beats;
+      c0 = cycle;
+      while (link_r_beats < warm + window) @(posedge clk);
+      beats = link_r_beats - b0;
+    end
+    cycles = cycle - c0;
+    ratio = real'(beats) / real'(cycles);
+  endtask
+
+  function automatic void link_report_target(string name, real ratio, longint beats, longint cycles,
+                                             real target, string conditions);
+    if (target > 0.0) begin
+      $display("PERF %s: %0.1f%% of peak (%0d beats in %0d cycles, DATA_W %0d; %s), target %0.0f%%: target %s",
+               name, 100.0 * ratio, beats, cycles, DATA_W, conditions, 100.0 * target,
+               (ratio >= target) ? "met" : "missed");
+      if (ratio < target) tb_error($sformatf("%s %0.1f%% below the target %0.0f%%", name, 100.0 * ratio, 100.0 * target));
+    end else begin
+      $display("PERF %s: %0.1f%% of peak (%0d beats in %0d cycles, DATA_W %0d; %s), no target", name,
+               100.0 * ratio, beats, cycles, DATA_W, conditions);
+    end
+  endfunction
+
+  // Read bandwidth: 8 IDs, aligned INCR16, latency 60 to 140, no retries
+  task automatic perf_read_bw();
+    real ratio;
+    longint beats;
+    longint cycles;
+    int bursts;
+    u_home.set_trackers(256);
+    u_home.set_grant_latency(60, 140);
+    u_home.set_retry(0, 4, 12, 8, 24);
+    u_home.set_credits(15, 15, 15);
+    set_gaps(0, 0, 0);
+    set_backpressure(0, 0);
+    bursts = 12000 / 16;
+    $display("[%0d] perf: %0d INCR16 reads on 8 ids", cycle, bursts);
+    for (int n = 0; n < bursts; n++) axi_read(8'(n % 8), LINK_BASE + 40'(n) * 40'(16 * DATA_W / 8), 15, LINK_SIZE, 1, 3'b000, 6'd0);
+    link_measure(1'b0, 2000, 8000, ratio, beats, cycles);
+    link_report_target("read bandwidth", ratio, beats, cycles, 0.95,
+                       "8 ids, aligned INCR16, read latency 60-140, no retries, RREADY high");
+    wait_idle();
+  endtask
+
+  // Ordered write bandwidth: one ID in strong mode with 5% retries
+  task automatic perf_write_bw();
+    real ratio;
+    longint beats;
+    longint cycles;
+    int bursts;
+    u_home.set_trackers(256);
+    u_home.set_grant_latency(40, 100);
+    u_home.set_comp_latency(1, 4);
+    u_home.set_retry(5, 4, 12, 8, 24);
+    u_home.set_credits(15, 15, 15);
+    set_gaps(0, 0, 0);
+    set_backpressure(0, 0);
+    link_commit(1'b1);
+    bursts = 10000 / 16;
+    $display("[%0d] perf: %0d aligned full-line INCR16 writes on one id, strong mode", cycle, bursts);
+    for (int n = 0; n < bursts; n++) begin
+      bit [DATA_W-1:0] data[$];
+      bit [STRB_W-1:0] strb[$];
+      for (int k = 0; k < 16; k++) begin
+        data.push_back({DATA_W / 32{32'(n * 16 + k)}});
+        strb.push_back('1);
+      end
+      axi_write(8'h01, LINK_BASE + 40'(n) * 40'(16 * DATA_W / 8), 15, LINK_SIZE, 1, 3'b000, 6'd0, data, strb);
+    end
+    link_measure(1'b1, 2000, 6000, ratio, beats, cycles);
+    link_report_target("ordered write bandwidth", ratio, beats, cycles, 0.90,
+                       "one id, strong mode, full lines, grant 40-100, Comp 1-4, 5% retried, Retry 4-12, CreditGrant 8-24, link credits 15");
+    wait_idle();
+    u_home.report();
+  endtask
+
+  // Full duplex at full rate, figure only
+  task automatic perf_duplex();
+    real read_ratio;
+    real write_ratio;
+    longint beats;
+    longint cycles;
+    int bursts;
+    u_home.set_trackers(256);
+    u_home.set_grant_latency(60, 100);
+    u_home.set_comp_latency(1, 4);
+    u_home.set_retry(5, 4, 12, 8, 24);
+    u_home.set_credits(15, 15, 15);
+    set_gaps(0, 0, 0);
+    set_backpressure(0, 0);
+    bursts = 6000 / 16;
+    $display("[%0d] perf: full duplex, %0d INCR16 reads on 8 ids and %0d INCR16 writes on 4 ids", cycle, bursts,
+             bursts);
+    for (int n = 0; n < bursts; n++) begin
+      bit [DATA_W-1:0] data[$];
+      bit [STRB_W-1:0] strb[$];
+      for (int k = 0; k < 16; k++) begin
+        data.push_back({DATA_W / 32{32'(n * 16 + k)}});
+        strb.push_back('1);
+      end
+      axi_read(8'(n % 8), LINK_BASE + 40'(n) * 40'(16 * DATA_W / 8), 15, LINK_SIZE, 1, 3'b000, 6'd0);
+      axi_write(8'(16 + n % 4), 40'h00_4000_0000 + 40'(n) * 40'(16 * DATA_W / 8), 15, LINK_SIZE, 1, 3'b000,
+                6'd0, data, strb);
+    end
+    fork
+      begin
+        longint read_beats;
+        longint read_cycles;
+        link_measure(1'b0, 1000, 3000, read_ratio, read_beats, read_cycles);
+        link_report_target("full-duplex read bandwidth", read_ratio, read_beats, read_cycles, 0.0,
+                           "8 ids INCR16 reads with 4 ids INCR16 writes, latency 60-100, 5% retried");
+      end
+      begin
+        link_measure(1'b1, 1000, 3000, write_ratio, beats, cycles);
+        link_report_target("full-duplex write bandwidth", write_ratio, beats, cycles, 0.0,
+                           "4 ids INCR16 writes with 8 ids INCR16 reads, latency 60-100, 5% retried");
+      end
+    join
+    wait_idle();
+  endtask
+
+  // Dispatcher
+  task automatic run_link_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "link_oldest_retried":     link_oldest_retried();
+      "link_fail_middle":        link_fail_middle();
+      "link_same_line_chain":    link_same_line(1'b0);
+      "link_same_line_chains":   link_same_line(1'b1);
+      "link_strong_read_held":   link_strong_read_held();
+      "link_stress":             link_stress(1'b0);
+      "link_stress_strong":      link_stress(1'b1);
+      "link_stress_tight":       link_stress_tight();
+      "link_r5_credit_age":      link_r5_credit_age();
+      "link_r6_class":           link_r6_class();
+      "link_r8_inorder":         link_r8_inorder();
+      "link_r10_dual_rsp":       link_r10_dual_rsp();
+      "link_r15_mode_change":    link_r15_mode_change();
+      "link_r17_no_block":       link_r17_no_block();
+      "perf_read_bw":            perf_read_bw();
+      "perf_write_bw":           perf_write_bw();
+      "perf_duplex":             perf_duplex();
+      default:                   found = 1'b0;
+    endcase
+    if (found) $display("[%0d] link: test %s done, %0d home errors", cycle, name, u_home.errors());
+  endtask
