@@ -11,3 +11,6 @@ ELAB_CMD = gatesyn lint --top clb_top --rules chip --no-latches --ours $(RAM_MAC
 # Synthesis and timing at the slow corner: $(SYNTH_CMD) out=DIR -GNAME=VALUE..
 SYNTH_THREADS ?= 1
 SYNTH_CMD = FLOW_HOME=$(FLOW_HOME) gatesyn $(TOOLS_DIR)/synth.tcl sdc=syn/constraints.sdc files=rtl/clb.f threads=$(SYNTH_THREADS)
+
+# Simulation of one unit testbench: tools/sim_unit.sh LOG FILELIST TOP SEED DEFINES...
+SIM_UNIT := $(TOOLS_DIR)/sim_unit.sh
