@@ -9,7 +9,7 @@ SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
 SLANG_LINT := slang --top clb_top -f rtl/clb.f
 
-.PHONY: all lint test elab synth model clean
+.PHONY: all lint test test-unit elab synth model clean
 
 all: lint test elab
 
@@ -25,9 +25,19 @@ lint:
 	$(SLANG_LINT) $(SMALL)
 
 # Run the unit and top-level tests
-test:
+test: test-unit
 	@mkdir -p $(BUILD_DIR)/test
 	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) dv/run_regress.sh
+
+# Run the write tracker's own testbench in both builds
+test-unit:
+	@mkdir -p $(BUILD_DIR)/test
+	@echo "unit: clb_wr_trk, large build"
+	$(SIM_UNIT) $(BUILD_DIR)/test/clb_wr_trk_large.log dv/unit/clb_wr_trk_tb.f clb_wr_trk_tb 1
+	grep -q "^PASS clb_wr_trk_tb" $(BUILD_DIR)/test/clb_wr_trk_large.log
+	@echo "unit: clb_wr_trk, small build"
+	$(SIM_UNIT) $(BUILD_DIR)/test/clb_wr_trk_small.log dv/unit/clb_wr_trk_tb.f clb_wr_trk_tb 2 -DCLB_SMALL
+	grep -q "^PASS clb_wr_trk_tb" $(BUILD_DIR)/test/clb_wr_trk_small.log
 
 # Check the elaborated design for latches, loops and bad nets
 elab:
