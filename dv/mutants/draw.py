@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""Draw mutant lines from the RTL and pick a fault for each."""
+
+import re
+import subprocess
+import sys
+
+# Units and the files that make them up
+UNITS = {
+    "clb_link": ["clb_link.sv", "clb_link_rsp.sv", "clb_link_lcrd.sv", "clb_link_return.sv"],
+    "clb_axi_in": ["clb_axi_req.sv", "clb_split.sv", "clb_axi_wdat.sv", "clb_axi_resp.sv"],
+    "clb_check": ["clb_check.sv", "clb_check_regs.sv", "clb_check_match.sv", "clb_check_commit.sv"],
+    "clb_hazard": ["clb_hazard.sv"],
+    "clb_rd_trk": ["clb_rd_trk.sv", "clb_rd_rob.sv"],
+    "clb_wr_trk": ["clb_wr_trk.sv", "clb_wr_age.sv", "clb_wr_rr.sv", "clb_wr_ack.sv"],
+}
+PER_UNIT = 5
+
+# Names that mark a line as control logic
+CONTROL = re.compile(
+    r"valid|ready|fire|grant|busy|stop|state|count|ptr|head|tail|elder|hold|sent|retry|credit|done|"
+    r"empty|full|pick|sel|mask|ack|pend|lock|avail|take|want|first|last|rst|free|alloc|commit|pop|push|"
+    r"settle|resend|open|fail|pass|go|space|ok|_r\s*<=\s*[^;]*\?")
+
+# Fault operators, tried in this order until one applies
+OPERATORS = [
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+]
+
+STATEMENT = re.compile(r"^\s*(assign\s+\w|[\w\.\[\]\-: +']+\s*<?=\s)")
+CONSTANT = re.compile(r"<?=\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|\w+'\(\d+\)|\d+)\s*;")
+
+
+def candidates(path):
+    """Statement lines outside assertion blocks."""
+    lines = open(path).read().split("\n")
+    out = []
+    skip = False
+    for number, text in enumerate(lines, 1):
+        if text.strip().startswith("`ifndef SYNTHESIS"):
+            skip = True
+        if skip:
+            if text.strip().startswith("`endif"):
+                skip = False
+            continue
+        code = text.split("//")[0]
+        if not STATEMENT.match(code) or "localparam" in code or "parameter" in code:
+            continue
+        # Skip bare constant loads, which are mostly reset values
+        if CONSTANT.search(code):
+            continue
+        out.append((number, text))
+    return out
+
+
+def main():
+    rows = []
+    control_left = len(UNITS) * PER_UNIT // 2
+    for position, (unit, files) in enumerate(UNITS.items()):
+        pool = []
+        for name in files:
+            for number, text in candidates("rtl/" + name):
+                kind = "control" if CONTROL.search(text) else "data"
+                pool.append((name, number, text, kind))
+
+        # Draw the order of the lines once with shuf
+        listing = "\n".join(str(i) for i in range(len(pool)))
+        order = [pool[int(i)] for i in subprocess.run(["shuf"], input=listing, text=True,
+                                                       capture_output=True, check=True).stdout.split()]
+
+        # Keep half of the whole draw in control logic, letting a unit short of one kind take
+        # the other and the units after it make up the difference
+        units_left = len(UNITS) - position
+        control = min(PER_UNIT, -(-control_left // units_left))
+        have = {kind: sum(1 for entry in order if entry[3] == kind) for kind in ("control", "data")}
+        control = max(PER_UNIT - have["data"], min(control, have["control"]))
+        wanted = {"control": control, "data": PER_UNIT - control}
+        control_left -= control
+
+        # Take lines that some operator changes, then fill up with either kind
+        taken = 0
+        for fill in (False, True):
+            for name, number, text, kind in order:
+                if taken == PER_UNIT:
+                    break
+                if (wanted[kind] == 0 and not fill) or any(row[1:3] == (name, number) for row in rows):
+                    continue
+                code = text.split("//")[0]
+                for label, pattern, new in OPERATORS:
+                    if re.search(pattern, code):
+                        mutated = re.sub(pattern, new, code, count=1) + text[len(code):]
+                        rows.append((unit, name, number, kind, label, text.strip(), mutated.strip()))
+                        wanted[kind] = max(0, wanted[kind] - 1)
+                        taken += 1
+                        break
+        control_left += wanted["control"]
+    for row in rows:
+        print("\t".join(str(field) for field in row))
+
+
+if __name__ == "__main__":
+    main()
