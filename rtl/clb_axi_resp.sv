@@ -435,31 +435,37 @@ module clb_axi_resp
   end
 
   if (NUM_WR < (1 << BT_IDX_W)) begin : g_bt_range
-    done_range_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wdone_valid |-> (32'(i_wdone_bt_idx) < NUM_WR));
+    done_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wdone_valid |-> (32'(i_wdone_bt_idx) < NUM_WR));
   end
 
-  rd_idx_range_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  rd_idx_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_alloc_rd -> (32'(i_alloc_rd_idx) < NUM_RD)) && (i_rline_valid -> (32'(i_rline_idx) < NUM_RD)));
-  r_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rvalid && !i_rready |=> o_rvalid && $stable({o_rid, o_rdata, o_rresp, o_rlast}));
-  b_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bvalid && !i_bready |=> o_bvalid && $stable({o_bid, o_bresp}));
-  rline_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rline_valid && !o_rline_ready
-    |=> i_rline_valid && $stable({i_rline_idx, i_rline_err, i_rline_data}));
-  bt_alloc_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bt_alloc |-> o_bt_free_valid);
-  bt_offer_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bt_free_valid |-> !busy_r[offer_idx_r]);
-  done_busy_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wdone_valid |-> busy_r[done_idx] && !ready_r[done_idx]);
-  ready_space_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ready_push |-> !ready_full);
-  b_busy_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bvalid |-> busy_r[bidx_r] && ready_r[bidx_r]);
-  final_beat_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_go |-> (beat_cnt_r <= head.info.final_beat));
+  r_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid && !i_rready |=> o_rvalid && $stable(
+    {o_rid, o_rdata, o_rresp, o_rlast}
+  ));
+  b_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bvalid && !i_bready |=> o_bvalid && $stable(
+    {o_bid, o_bresp}
+  ));
+  rline_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rline_valid && !o_rline_ready |=> i_rline_valid && $stable(
+    {i_rline_idx, i_rline_err, i_rline_data}
+  ));
+  bt_alloc_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bt_alloc |-> o_bt_free_valid);
+  bt_offer_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bt_free_valid |-> !busy_r[offer_idx_r]);
+  done_busy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wdone_valid |-> busy_r[done_idx] && !ready_r[done_idx]);
+  ready_space_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_push |-> !ready_full);
+  b_busy_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bvalid |-> busy_r[bidx_r] && ready_r[bidx_r]);
+  final_beat_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_go |-> (beat_cnt_r <= head.info.final_beat));
 `endif
 
 endmodule

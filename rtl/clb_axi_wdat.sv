@@ -153,12 +153,7 @@ module clb_axi_wdat
   logic                   wdata_full_r;
 
   // Queue bursts as their AW is accepted
-  assign aw_entry = '{
-    addr: i_aw_addr,
-    len: i_aw_len,
-    size: i_aw_size,
-    burst: axi_burst_e'(i_aw_burst)
-  };
+  assign aw_entry = '{addr: i_aw_addr, len: i_aw_len, size: i_aw_size, burst: axi_burst_e'(i_aw_burst)};
 
   clb_fifo #(
     .WIDTH($bits(burst_t)),
@@ -231,8 +226,7 @@ module clb_axi_wdat
 
   always_comb begin
     for (int b = 0; b < STRB_W; b++) begin
-      beat_mask[b] = (LANE_LSB'(b) >= lane_start)
-                  && (((LANE_LSB'(b) ^ lane_start) & ~lane_size_mask) == '0);
+      beat_mask[b] = (LANE_LSB'(b) >= lane_start) && (((LANE_LSB'(b) ^ lane_start) & ~lane_size_mask) == '0);
     end
   end
 
@@ -407,11 +401,7 @@ module clb_axi_wdat
     end
   end
 
-  assign out_push_line = '{
-    dbid: read_dbid_r,
-    strb: ram_rdata[BUF_W-1:LINE_W],
-    data: ram_rdata[LINE_W-1:0]
-  };
+  assign out_push_line = '{dbid: read_dbid_r, strb: ram_rdata[BUF_W-1:LINE_W], data: ram_rdata[LINE_W-1:0]};
 
   clb_fifo #(
     .WIDTH($bits(out_line_t)),
@@ -453,34 +443,41 @@ module clb_axi_wdat
     end
   end
 
-  w_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wvalid && !o_wready |=> i_wvalid && $stable({i_wdata, i_wstrb, i_wlast}));
-  w_last_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_fire |-> (i_wlast == burst_last));
-  dsend_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dsend_valid && !o_dsend_ready |=> i_dsend_valid && $stable({i_dsend_idx, i_dsend_dbid}));
-  wline_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wline_valid && !i_wline_ready
-    |=> o_wline_valid && $stable({o_wline_dbid, o_wline_strb, o_wline_data}));
-  aw_space_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_aw_push |-> o_aw_space);
-  aw_size_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_aw_push |-> (32'(i_aw_size) <= LANE_LSB));
-  aw_wrap_len_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  w_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wvalid && !o_wready |=> i_wvalid && $stable(
+    {i_wdata, i_wstrb, i_wlast}
+  ));
+  w_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_fire |-> (i_wlast == burst_last));
+  dsend_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dsend_valid && !o_dsend_ready |=> i_dsend_valid && $stable(
+    {i_dsend_idx, i_dsend_dbid}
+  ));
+  wline_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wline_valid && !i_wline_ready |=> o_wline_valid && $stable(
+    {o_wline_dbid, o_wline_strb, o_wline_data}
+  ));
+  aw_space_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_push |-> o_aw_space);
+  aw_size_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_push |-> (32'(i_aw_size) <= LANE_LSB));
+  aw_wrap_len_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_aw_push && (i_aw_burst == BURST_WRAP)
     |-> (i_aw_len == 8'd1) || (i_aw_len == 8'd3) || (i_aw_len == 8'd7) || (i_aw_len == 8'd15));
-  slot_space_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_wr |-> !slot_full);
-  port_one_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(write_grant && read_grant));
-  out_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  slot_space_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_wr |-> !slot_full);
+  port_one_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_grant && read_grant));
+  out_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (out_count + OUT_CNT_W'(read_pending_r)) <= OUT_CNT_W'(OUT_DEPTH));
-  read_after_write_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_grant |-> written_r[cmd_idx_r]);
-  read_not_pending_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_grant && write_want |-> (cmd_idx_r != slot_head));
-  written_reported_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_grant |-> pend_reported_r || report_late);
+  read_after_write_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_grant |-> written_r[cmd_idx_r]);
+  read_not_pending_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_grant && write_want |-> (cmd_idx_r != slot_head));
+  written_reported_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_grant |-> pend_reported_r || report_late);
 `endif
 
 endmodule

@@ -63,8 +63,10 @@ module clb_fifo #(
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
-  no_overflow_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push && o_full && !i_pop));
-  no_underflow_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && o_empty));
+  no_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push && o_full && !i_pop));
+  no_underflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && o_empty));
 `endif
 
 endmodule

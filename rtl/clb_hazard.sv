@@ -153,19 +153,15 @@ module clb_hazard
   done_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_done_vec));
   done_after_geq_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_done_vec & ~geq_r & ~i_geq_vec) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_done_vec & ~geq_r & ~i_geq_vec) == '0);
   youngest_unique_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(same_line_youngest));
   wr_hold_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_wr |-> $onehot0(wr_hold_vec));
   rd_hold_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc_rd && i_strong) |-> $onehot0(
-    rd_hold_vec
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc_rd && i_strong) |-> $onehot0(rd_hold_vec));
   youngest_valid_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((youngest_r | geq_r | succ_seen_r) & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((youngest_r | geq_r | succ_seen_r) & ~valid_r) == '0);
 `endif
 
 endmodule

@@ -386,31 +386,50 @@ module clb_link
   assign o_link_err = link_err_r;
 
 `ifndef SYNTHESIS
-  one_req_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_req_ready && o_wr_req_ready));
-  rd_ready_valid_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_ready |-> i_rd_req_valid);
-  wr_ready_valid_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req_ready |-> i_wr_req_valid);
-  rd_resend_credit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rd_req_valid && i_rd_req_resend) |-> o_rd_credit_avail);
-  wr_resend_credit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_wr_req_valid && i_wr_req_resend) |-> o_wr_credit_avail);
-  rd_resend_retry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_take && i_rd_req_resend) |-> !i_rd_req.allow_retry);
-  wr_resend_retry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (wr_take && i_wr_req_resend) |-> !i_wr_req.allow_retry);
-  wline_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_wline_valid && !o_wline_ready) |=> (i_wline_valid && $stable(i_wline_dbid)));
-  ack_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_ack_valid && !o_ack_ready) |=> (i_ack_valid && $stable(i_ack)));
-  rxdat_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rxdat_valid && !i_rxdat_ready) |=> (o_rxdat_valid && $stable(o_rxdat) && $stable(o_rxdat_data)));
-  rxdat_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) rxdat_push |-> (!rxdat_full || rxdat_pop));
-  line_whole_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (line_valid_r && !(dat_send && beat_last)) |=> (line_valid_r && $stable(line_dbid_r)));
+  one_req_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_req_ready && o_wr_req_ready));
+  rd_ready_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_req_ready |-> i_rd_req_valid);
+  wr_ready_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req_ready |-> i_wr_req_valid);
+  rd_resend_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_req_valid && i_rd_req_resend) |-> o_rd_credit_avail);
+  wr_resend_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_req_valid && i_wr_req_resend) |-> o_wr_credit_avail);
+  rd_resend_retry_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_take && i_rd_req_resend) |-> !i_rd_req.allow_retry);
+  wr_resend_retry_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_take && i_wr_req_resend) |-> !i_wr_req.allow_retry);
+  wline_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_wline_valid && !o_wline_ready) |=> (i_wline_valid && $stable(
+    i_wline_dbid
+  )));
+  ack_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ack_valid && !o_ack_ready) |=> (i_ack_valid && $stable(
+    i_ack
+  )));
+  rxdat_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_rxdat_valid && !i_rxdat_ready) |=> (o_rxdat_valid && $stable(
+    o_rxdat
+  ) && $stable(
+    o_rxdat_data
+  )));
+  rxdat_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rxdat_push |-> (!rxdat_full || rxdat_pop));
+  line_whole_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (line_valid_r && !(dat_send && beat_last)) |=> (line_valid_r && $stable(
+    line_dbid_r
+  )));
   for (genvar l = 0; l < RSP_LANES; l++) begin : g_wr_rsp_idx
-    wr_rsp_idx_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_rsp_idx_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_rsp_valid[l] |-> (32'(o_wr_rsp[l].txn_id[TXN_IDX_W-1:0]) < (32'(1) << WR_IDX_W)));
   end
-  dat_first_beat_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) wline_take |=> (beat_r == '0));
+  dat_first_beat_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wline_take |=> (beat_r == '0));
 `endif
 
 endmodule

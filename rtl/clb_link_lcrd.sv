@@ -30,9 +30,10 @@ module clb_link_lcrd
   assign o_avail = (count_r != '0);
 
 `ifndef SYNTHESIS
-  take_with_credit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_avail);
-  below_max_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_lcrd && !i_take && (count_r == LCRD_W'(LCRD_MAX))));
+  take_with_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_avail);
+  below_max_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_lcrd && !i_take && (count_r == LCRD_W'(LCRD_MAX))));
 `endif
 
 endmodule

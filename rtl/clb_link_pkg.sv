@@ -59,9 +59,7 @@ package clb_link_pkg;
   } txdat_t;
 
   // TXRSP carries CompAck only
-  typedef struct packed {
-    logic [DBID_W-1:0] dbid;
-  } txrsp_t;
+  typedef struct packed {logic [DBID_W-1:0] dbid;} txrsp_t;
 
   // RXRSP, one lane
   typedef struct packed {

@@ -37,8 +37,8 @@ module clb_link_return #(
   assign o_lcrd = lcrd_r;
 
 `ifndef SYNTHESIS
-  owed_bound_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(owed_r) + 32'(i_free)) <= 32'(CREDITS));
+  owed_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'(owed_r) + 32'(i_free)) <= 32'(CREDITS));
 `endif
 
 endmodule

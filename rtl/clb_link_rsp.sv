@@ -169,12 +169,12 @@ module clb_link_rsp
   end
 
 `ifndef SYNTHESIS
-  rd_resend_credit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_resend_take |-> o_rd_credit_avail);
-  wr_resend_credit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_resend_take |-> o_wr_credit_avail);
-  route_once_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_wr_rsp_valid & o_rd_retry_valid) == '0);
+  rd_resend_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_resend_take |-> o_rd_credit_avail);
+  wr_resend_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_resend_take |-> o_wr_credit_avail);
+  route_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_rsp_valid & o_rd_retry_valid) == '0);
 `endif
 
 endmodule

@@ -258,11 +258,9 @@ module clb_rd_rob
   flit_ready_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flit_valid |-> o_flit_ready);
   flit_beat_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_flit_valid |-> (32'(i_flit_beat) < BEATS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flit_valid |-> (32'(i_flit_beat) < BEATS));
   flit_packet_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_flit_valid && o_pkt_open) |-> (i_flit_idx == asm_idx_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flit_valid && o_pkt_open) |-> (i_flit_idx == asm_idx_r));
   ret_space_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid |-> o_ret_space);
   ret_no_overflow_a :
@@ -283,8 +281,7 @@ module clb_rd_rob
     o_rline_data
   )));
   read_data_known_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cap_valid_r && !cap_fail_r) |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cap_valid_r && !cap_fail_r) |-> !$isunknown(
     bank_rdata[cap_bank_r]
   ));
 `endif

@@ -355,8 +355,7 @@ module clb_rd_trk
     if (lock_r) begin
       req_mask_nxt = above_index(lock_idx_r);
     end else if (req_any) begin
-      req_mask_nxt = ((req_elig & req_mask_r) != '0) ? above_lowest(req_elig & req_mask_r)
-                                                      : above_lowest(req_elig);
+      req_mask_nxt = ((req_elig & req_mask_r) != '0) ? above_lowest(req_elig & req_mask_r) : above_lowest(req_elig);
     end else begin
       req_mask_nxt = above_index(i_chk_idx);
     end
@@ -416,9 +415,8 @@ module clb_rd_trk
   // A retry is expected only for a first request that has no data yet
   always_comb begin
     for (int l = 0; l < RSP_LANES; l++) begin
-      retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) &&
-        bit_of(waiting_data, i_retry_idx[l]) && !bit_of(resent_r, i_retry_idx[l]) &&
-        !(pkt_open && (pkt_idx == i_retry_idx[l]));
+      retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) && bit_of(waiting_data, i_retry_idx[l]) &&
+        !bit_of(resent_r, i_retry_idx[l]) && !(pkt_open && (pkt_idx == i_retry_idx[l]));
     end
     if (retry_ok[0] && (i_retry_idx[1] == i_retry_idx[0])) begin
       retry_ok[1] = 1'b0;
@@ -706,8 +704,7 @@ module clb_rd_trk
   offer_free_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !busy_r[o_free_idx]);
   chk_busy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chk_valid |-> (busy_r[i_chk_idx] && !chk_r[i_chk_idx]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_valid |-> (busy_r[i_chk_idx] && !chk_r[i_chk_idx]));
   rfree_picked_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rfree_valid |-> (busy_r[i_rfree_idx] && picked_r[i_rfree_idx]));
@@ -720,25 +717,19 @@ module clb_rd_trk
   pick_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_vec));
   req_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && !i_req_ready) |=>
-      (o_req_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
     o_req
   ) && $stable(
     o_req_resend
   )));
   req_unsent_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && !o_req_resend) |-> !sent_r[sel_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !o_req_resend) |-> !sent_r[sel_idx]);
   resend_retried_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && o_req_resend) |-> retried_r[sel_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> retried_r[sel_idx]);
   resend_credit_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && o_req_resend && !lock_r) |-> i_credit_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend && !lock_r) |-> i_credit_avail);
   retry_balance_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (retry_full & retry_push & ~retry_pop) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry_full & retry_push & ~retry_pop) == '0);
   retry_spread_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (retry_count[0] == retry_count[1]) ||
@@ -751,8 +742,7 @@ module clb_rd_trk
   tail_unpicked_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & picked_r) == '0);
   rxdat_last_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (flit_fire && flit_good) |-> (i_rxdat.last == pkt_final));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flit_fire && flit_good) |-> (i_rxdat.last == pkt_final));
 `endif
 
 endmodule

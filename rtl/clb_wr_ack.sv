@@ -101,14 +101,16 @@ module clb_wr_ack
   assign o_done_last = |(o_done_vec & i_last);
 
 `ifndef SYNTHESIS
-  ack_fail_exclusive_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_ack_valid && fail_valid));
-  fail_never_held_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !fail_held);
-  done_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_done_vec));
-  ack_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ack_valid && !i_ack_ready) |=> (o_ack_valid && $stable(o_ack)));
+  ack_fail_exclusive_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ack_valid && fail_valid));
+  fail_never_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fail_held);
+  done_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_done_vec));
+  ack_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ack_valid && !i_ack_ready) |=> (o_ack_valid && $stable(
+    o_ack
+  )));
 `endif
 
 endmodule

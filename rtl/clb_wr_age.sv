@@ -67,10 +67,10 @@ module clb_wr_age #(
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PICK; p++) begin : g_assert
-    oldest_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(o_oldest[p]));
-    oldest_found_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|i_req[p]) |-> (|o_oldest[p]));
+    oldest_onehot_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_oldest[p]));
+    oldest_found_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|i_req[p]) |-> (|o_oldest[p]));
   end
 `endif
 

@@ -77,12 +77,12 @@ module clb_wr_rr #(
   end
 
 `ifndef SYNTHESIS
-  grant_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> $onehot(o_grant));
-  held_requests_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    held_r |-> i_req[held_idx_r]);
-  grant_requests_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> |(o_grant & i_req));
+  grant_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot(o_grant));
+  held_requests_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> i_req[held_idx_r]);
+  grant_requests_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> |(o_grant & i_req));
 `endif
 
 endmodule

@@ -612,42 +612,55 @@ module clb_wr_trk
   logic [NUM_WR-1:0] resp_vec;
   assign resp_vec = grant_vec | comp_vec | retry_vec;
 
-  alloc_offered_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  alloc_offered_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_wr |-> (o_free_valid && (i_alloc_wr_idx == o_free_idx) && !valid_r[i_alloc_wr_idx]));
-  single_tail_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_wr |-> $onehot0(tail_hit));
-  strong_one_chain_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_strong |-> $onehot0(valid_r & tail_r));
-  hold_not_self_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  single_tail_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_wr |-> $onehot0(tail_hit));
+  strong_one_chain_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_strong |-> $onehot0(valid_r & tail_r));
+  hold_not_self_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_alloc_wr && i_hold_valid) |-> (i_hold_idx != i_alloc_wr_idx));
-  chk_once_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  chk_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_chk_valid |-> (valid_r[i_chk_idx] && !checked_r[i_chk_idx]));
-  wdata_once_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  wdata_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wdata_valid |-> ((valid_r[i_wdata_idx] && !data_r[i_wdata_idx]) || alloc_vec[i_wdata_idx]));
-  no_fail_request_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid |-> (|(sel_vec & pass_now & valid_r)));
-  req_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid |-> $onehot(sel_vec));
-  req_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(o_req) && $stable(o_req_resend)));
-  resend_credit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_req_valid && o_req_resend) |-> i_credit_avail);
-  resp_allocated_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (resp_vec & ~valid_r) == '0);
-  done_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_done_vec));
-  done_in_chain_order_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_done_vec & ~(valid_r & elder_done_r & geq_r)) == '0);
-  done_data_sent_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_done_vec & dsend_r) == '0);
-  elder_done_means_sent_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (valid_r & elder_done_r & ~elder_sent_r) == '0);
-  geq_once_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_geq_vec & (geq_r | ~valid_r)) == '0);
-  dsend_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_dsend_valid && !i_dsend_ready) |=> (o_dsend_valid && $stable(o_dsend_idx) && $stable(o_dsend_dbid)));
-  free_offer_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_free_valid |-> !valid_r[o_free_idx]);
+  no_fail_request_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> (|(sel_vec & pass_now & valid_r)));
+  req_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> $onehot(sel_vec));
+  req_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+    o_req
+  ) && $stable(
+    o_req_resend
+  )));
+  resend_credit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> i_credit_avail);
+  resp_allocated_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (resp_vec & ~valid_r) == '0);
+  done_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_done_vec));
+  done_in_chain_order_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_done_vec & ~(valid_r & elder_done_r & geq_r)) == '0);
+  done_data_sent_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_done_vec & dsend_r) == '0);
+  elder_done_means_sent_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & elder_done_r & ~elder_sent_r) == '0);
+  geq_once_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_geq_vec & (geq_r | ~valid_r)) == '0);
+  dsend_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_dsend_valid && !i_dsend_ready) |=> (o_dsend_valid && $stable(
+    o_dsend_idx
+  ) && $stable(
+    o_dsend_dbid
+  )));
+  free_offer_free_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !valid_r[o_free_idx]);
 `endif
 
 endmodule
