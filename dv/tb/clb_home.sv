@@ -148,6 +148,7 @@ module clb_home
     longint                 cycle;
     rxrsp_t                 rsp;
     int                     lane;
+    bit                     injected;
   } rsp_rec_t;
 
   typedef struct {
@@ -210,6 +211,12 @@ module clb_home
   int            stat_forced_full;
   int            stat_dual_rsp;
 
+  // Injected responses, sent outside the bookkeeping of the home
+  rxrsp_t        inject_q[$];
+  longint        inject_queued;
+  longint        inject_sent;
+  logic [RSP_LANES-1:0] rxrsp_injected;
+
   // Settings API
   function automatic void set_trackers(int n);
     if (n < 1 || n > MAX_TRACKERS) begin
@@ -263,6 +270,22 @@ module clb_home
   function automatic void set_verbose(bit on);
     verbose = on;
   endfunction
+
+  // Send one response that the bridge does not expect and wait until it is on the link. No tracker or
+  // owed credit is attached, so the checks of the home never see it.
+  task automatic inject_rsp(input rsp_kind_e kind, input req_class_e cls, input logic [TXN_ID_W-1:0] txn_id,
+                            input logic [DBID_W-1:0] dbid, input bit err);
+    rxrsp_t flit;
+    longint ticket;
+    flit.kind = kind;
+    flit.cls = cls;
+    flit.txn_id = txn_id;
+    flit.dbid = dbid;
+    flit.err = err;
+    ticket = inject_queued++;
+    inject_q.push_back(flit);
+    while (inject_sent <= ticket) @(posedge i_clk);
+  endtask
 
   // Memory API
   function automatic logic [7:0] init_byte(logic [ADDR_W-1:0] addr);
@@ -407,6 +430,8 @@ module clb_home
     tx_fresh = '{0, 0, 0};
     rx_rsp_crd = '{0, 0};
     rx_dat_crd = 0;
+    inject_q.delete();
+    inject_sent = inject_queued;
   endfunction
 
   // Start a read or write once its line is free
@@ -714,19 +739,43 @@ module clb_home
 
   // Pick the responses of this cycle, at most one per lane with a credit
   function automatic void send_responses(output logic [RSP_LANES-1:0] valid,
-                                         output rxrsp_t [RSP_LANES-1:0] flits);
+                                         output rxrsp_t [RSP_LANES-1:0] flits,
+                                         output logic [RSP_LANES-1:0] injected);
     int lanes[$];
     bit read_retry_sent;
     bit retry_blocked[2];
     int sent;
     valid = '0;
     flits = '0;
+    injected = '0;
     for (int l = 0; l < RSP_LANES; l++) if (rx_rsp_crd[l] > 0) lanes.push_back(l);
     if (lanes.size() == 2 && urange(0, 1) == 1) begin
       lanes[0] = 1;
       lanes[1] = 0;
     end
     sent = 0;
+
+    // Send an injected flit ahead of the queue. It only spends a link credit.
+    if (inject_q.size() > 0 && lanes.size() > 0) begin
+      rsp_rec_t rec;
+      int lane;
+      lane = lanes.pop_front();
+      valid[lane] = 1'b1;
+      flits[lane] = inject_q.pop_front();
+      injected[lane] = 1'b1;
+      rx_rsp_crd[lane]--;
+      sent++;
+      inject_sent++;
+      rec.cycle = cycle;
+      rec.rsp = flits[lane];
+      rec.lane = lane;
+      rec.injected = 1'b1;
+      rsp_log.push_back(rec);
+      if (verbose)
+        $display("[home] %0d injected rsp lane %0d %s cls %0d txn 0x%02h dbid 0x%02h err %0b", cycle, lane,
+                 flits[lane].kind.name(), flits[lane].cls, flits[lane].txn_id, flits[lane].dbid, flits[lane].err);
+    end
+
     for (int i = 0; i < rsp_q.size() && lanes.size() > 0; i++) begin
       pend_rsp_t entry;
       bit ok;
@@ -754,6 +803,7 @@ module clb_home
         rec.cycle = cycle;
         rec.rsp = entry.rsp;
         rec.lane = lane;
+        rec.injected = 1'b0;
         rsp_log.push_back(rec);
       end
       if (verbose)
@@ -839,6 +889,7 @@ module clb_home
   task automatic step();
     logic [RSP_LANES-1:0] rsp_valid;
     rxrsp_t [RSP_LANES-1:0] rsp_flits;
+    logic [RSP_LANES-1:0] rsp_injected;
     logic dat_valid;
     rxdat_t dat_hdr;
     logic [DATA_W-1:0] dat_data;
@@ -859,6 +910,7 @@ module clb_home
       o_txrsp_lcrd <= 1'b0;
       o_rxrsp_valid <= '0;
       o_rxrsp <= '0;
+      rxrsp_injected <= '0;
       o_rxdat_valid <= 1'b0;
       o_rxdat <= '0;
       o_rxdat_data <= '0;
@@ -895,7 +947,7 @@ module clb_home
       // Advance the home
       run_timers();
       serve_owed();
-      send_responses(rsp_valid, rsp_flits);
+      send_responses(rsp_valid, rsp_flits, rsp_injected);
       send_read_data(dat_valid, dat_hdr, dat_data);
 
       // Return transmit credits, one a cycle per channel, up to the setting
@@ -907,6 +959,7 @@ module clb_home
 
       o_rxrsp_valid <= rsp_valid;
       o_rxrsp <= rsp_flits;
+      rxrsp_injected <= rsp_injected;
       o_rxdat_valid <= dat_valid;
       o_rxdat <= dat_hdr;
       o_rxdat_data <= dat_data;
@@ -921,6 +974,8 @@ module clb_home
   initial begin
     cycle = 0;
     error_count = 0;
+    inject_queued = 0;
+    inject_sent = 0;
     verbose = $test$plusargs("HOME_VERBOSE");
     reset_state();
     o_txreq_lcrd = 1'b0;
@@ -928,6 +983,7 @@ module clb_home
     o_txrsp_lcrd = 1'b0;
     o_rxrsp_valid = '0;
     o_rxrsp = '0;
+    rxrsp_injected = '0;
     o_rxdat_valid = 1'b0;
     o_rxdat = '0;
     o_rxdat_data = '0;

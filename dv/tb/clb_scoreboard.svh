@@ -65,8 +65,9 @@
         model.txreq(3'(txreq.op), txreq.txn_id, txreq.line, txreq.tag, txreq.master, txreq.non_secure,
                     txreq.allow_retry);
       end
+      // Skip injected responses, which the bridge must drop
       for (int lane = 0; lane < RSP_LANES; lane++) begin
-        if (rxrsp_valid[lane])
+        if (rxrsp_valid[lane] && !u_home.rxrsp_injected[lane])
           model.rxrsp(2'(rxrsp[lane].kind), 1'(rxrsp[lane].cls), rxrsp[lane].txn_id, rxrsp[lane].dbid,
                       rxrsp[lane].err);
       end

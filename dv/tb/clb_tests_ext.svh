@@ -586,10 +586,104 @@
     end
   endfunction
 
-  // Unexpected link responses are dropped and set STATUS.LINK_ERR; the home has no way to send one yet
+  // Unexpected link responses are dropped and set STATUS.LINK_ERR, and traffic around them is unharmed
+  localparam bit [39:0] LINK_ERR_BASE = 40'h00_4410_0000;
+  localparam int LINK_ERR_LINES = 8;
+
+  int link_err_injected;
+
+  // Write the lines of one phase and read back those of the phase before
+  task automatic link_err_traffic(input int phase);
+    bit [39:0] base;
+    base = LINK_ERR_BASE + 40'(phase) * 40'h1000;
+    for (int i = 0; i < LINK_ERR_LINES; i++) begin
+      write_lines(8'(i % 4), base + 40'(i) * 40'h40, 1, PROT_SEC, 6'h0);
+      if (phase > 0) read_lines(8'(8'h10 + i % 4), base - 40'h1000 + 40'(i) * 40'h40, 1, PROT_SEC, 6'h0);
+      read_lines(8'(8'h20 + i % 2), base + 40'(i) * 40'h40, 1, PROT_SEC, 6'h0);
+    end
+  endtask
+
+  // Wait for a request of one class at or after log index first, and return its transaction ID
+  task automatic link_err_live_txn(input bit is_write, input int first, output bit [7:0] txn_id);
+    int waited;
+    int hit;
+    hit = -1;
+    for (waited = 0; waited < 5000 && hit < 0; waited++) begin
+      for (int i = first; i < u_home.req_log.size() && hit < 0; i++)
+        if (op_is_write(u_home.req_log[i].op) == is_write) hit = i;
+      if (hit < 0) @(posedge clk);
+    end
+    if (hit < 0) begin
+      tb_error($sformatf("link err: no %s request reached the home", is_write ? "write" : "read"));
+      txn_id = is_write ? 8'h80 : 8'h00;
+    end else begin
+      txn_id = u_home.req_log[hit].txn_id;
+    end
+  endtask
+
+  // Inject one response, then check that LINK_ERR is set, clears on a write of 1 and that every link
+  // credit comes back
+  task automatic link_err_inject(input string what, input rsp_kind_e kind, input req_class_e cls,
+                                 input bit [7:0] txn_id, input bit [7:0] dbid, input bit err);
+    bit [31:0] v;
+    bit slverr;
+    int logged;
+    int seen;
+    $display("[%0d] link err: inject %s (%s class %0d txn 0x%02h dbid 0x%02h err %0b)", cycle, what,
+             kind.name(), cls, txn_id, dbid, err);
+    logged = u_home.rsp_log.size();
+    u_home.inject_rsp(kind, cls, txn_id, dbid, err);
+    link_err_injected++;
+
+    // Check the flit is logged as injected
+    seen = 0;
+    for (int i = logged; i < u_home.rsp_log.size(); i++)
+      if (u_home.rsp_log[i].injected) begin
+        seen++;
+        if (u_home.rsp_log[i].rsp.kind != kind || u_home.rsp_log[i].rsp.cls != cls ||
+            u_home.rsp_log[i].rsp.txn_id != txn_id || u_home.rsp_log[i].rsp.dbid != dbid ||
+            u_home.rsp_log[i].rsp.err != err)
+          tb_error($sformatf("link err: %s: logged injected flit differs from the one asked for", what));
+      end
+    if (seen != 1) tb_error($sformatf("link err: %s: %0d injected flits logged, expected 1", what, seen));
+
+    // Let the traffic around it drain
+    repeat (16) @(posedge clk);
+    ext_wait_idle(20000, what);
+
+    // Check LINK_ERR and clear it
+    reg_read(12'h010, v);
+    if (!v[1]) tb_error($sformatf("link err: %s: STATUS %08h, LINK_ERR not set", what, v));
+    apb_write(12'h010, 32'h2, PROT_SEC, slverr);
+    if (slverr) tb_error($sformatf("link err: %s: write 1 to LINK_ERR returned PSLVERR", what));
+    reg_read(12'h010, v);
+    if (v[1]) tb_error($sformatf("link err: %s: STATUS %08h, LINK_ERR still set after write 1", what, v));
+
+    // Check the dropped flit returned its credit
+    for (int l = 0; l < RSP_LANES; l++)
+      if (u_home.rx_rsp_crd[l] != RXRSP_CREDITS)
+        tb_error($sformatf("link err: %s: home holds %0d RXRSP credits on lane %0d at idle, expected %0d", what,
+                           u_home.rx_rsp_crd[l], l, RXRSP_CREDITS));
+  endtask
+
+  // Run the traffic after a case and check that it leaves LINK_ERR clear
+  task automatic link_err_after(input string what, input int phase);
+    bit [31:0] v;
+    link_err_traffic(phase);
+    ext_wait_idle(20000, what);
+    reg_read(12'h010, v);
+    if (v[1]) tb_error($sformatf("link err: %s: STATUS %08h, LINK_ERR set by the traffic after it", what, v));
+  endtask
+
   task automatic test_link_err();
     bit [31:0] v;
     bit slverr;
+    bit [7:0] txn_id;
+    int phase;
+    int first;
+    int retries;
+    int logged;
+    link_err_injected = 0;
     u_home.set_grant_latency(5, 30);
     u_home.set_retry(20, 4, 12, 8, 24);
     $display("[%0d] link err: normal traffic with retries must leave LINK_ERR clear", cycle);
@@ -605,8 +699,83 @@
     reg_read(12'h010, v);
     if (v[1]) tb_error("link err: LINK_ERR set after writing 1 to clear it");
 
-    // WriteGrant for a read txn, Comp for an ungranted write, CreditGrant with no Retry, out-of-range txn
-    tb_error("link err: cannot run, clb_home has no task to send a response the bridge does not expect");
+    // Give the home a tracker for every bridge index, so that only the random rate retries
+    u_home.set_trackers(256);
+    phase = 0;
+
+    // WriteGrant for a read that is in flight
+    first = u_home.req_log.size();
+    link_err_traffic(phase++);
+    link_err_live_txn(1'b0, first, txn_id);
+    link_err_inject("WriteGrant for a read", RSP_WRITE_GRANT, CLASS_WRITE, txn_id, 8'h5C, 1'b0);
+    link_err_after("WriteGrant for a read", phase++);
+
+    // Comp for a write index that is idle, once just freed and once unused
+    link_err_traffic(phase++);
+    ext_wait_idle(20000, "link err idle write");
+    txn_id = 8'h80;
+    for (int i = u_home.req_log.size() - 1; i >= 0; i--)
+      if (op_is_write(u_home.req_log[i].op)) begin
+        txn_id = u_home.req_log[i].txn_id;
+        break;
+      end
+    link_err_inject("Comp for a freed write", RSP_COMP, CLASS_WRITE, txn_id, 8'h31, 1'b1);
+    link_err_after("Comp for a freed write", phase++);
+    link_err_traffic(phase++);
+    ext_wait_idle(20000, "link err idle write");
+    link_err_inject("Comp for an unused write", RSP_COMP, CLASS_WRITE, {1'b1, 7'(NUM_WR - 1)}, 8'h32, 1'b1);
+    link_err_after("Comp for an unused write", phase++);
+
+    // CreditGrant of each class with no Retry at all
+    u_home.set_retry(0, 4, 12, 8, 24);
+    for (int c = 0; c < 2; c++) begin
+      string what;
+      what = (c == 0) ? "read CreditGrant with no Retry" : "write CreditGrant with no Retry";
+      retries = u_home.stat_retries;
+      first = u_home.req_log.size();
+      link_err_traffic(phase++);
+      link_err_live_txn(c == 1, first, txn_id);
+      link_err_inject(what, RSP_CREDIT_GRANT, req_class_e'(c), 8'h00, 8'h00, 1'b0);
+      if (u_home.stat_retries != retries)
+        tb_error($sformatf("link err: %s: the home retried %0d requests", what, u_home.stat_retries - retries));
+      link_err_after(what, phase++);
+    end
+
+    // Retry of the other class than the write bit of the ID
+    u_home.set_retry(20, 4, 12, 8, 24);
+    first = u_home.req_log.size();
+    link_err_traffic(phase++);
+    link_err_live_txn(1'b1, first, txn_id);
+    link_err_inject("read Retry for a write", RSP_RETRY, CLASS_READ, txn_id, 8'h00, 1'b0);
+    link_err_after("read Retry for a write", phase++);
+    first = u_home.req_log.size();
+    link_err_traffic(phase++);
+    link_err_live_txn(1'b0, first, txn_id);
+    link_err_inject("write Retry for a read", RSP_RETRY, CLASS_WRITE, txn_id, 8'h00, 1'b0);
+    link_err_after("write Retry for a read", phase++);
+
+    // Indices out of range, the first past the end and the last, which alias to a real index if truncated
+    link_err_traffic(phase++);
+    link_err_inject("read index NUM_RD", RSP_RETRY, CLASS_READ, {1'b0, 7'(NUM_RD)}, 8'h00, 1'b0);
+    link_err_after("read index NUM_RD", phase++);
+    link_err_traffic(phase++);
+    link_err_inject("read index 127", RSP_RETRY, CLASS_READ, 8'h7F, 8'h00, 1'b0);
+    link_err_after("read index 127", phase++);
+    link_err_traffic(phase++);
+    link_err_inject("write index NUM_WR", RSP_WRITE_GRANT, CLASS_WRITE, {1'b1, 7'(NUM_WR)}, 8'h33, 1'b0);
+    link_err_after("write index NUM_WR", phase++);
+    link_err_traffic(phase++);
+    link_err_inject("write index 127", RSP_COMP, CLASS_WRITE, 8'hFF, 8'h34, 1'b1);
+    link_err_after("write index 127", phase++);
+
+    // Check every case reached the link
+    logged = 0;
+    foreach (u_home.rsp_log[i]) if (u_home.rsp_log[i].injected) logged++;
+    if (logged != link_err_injected)
+      tb_error($sformatf("link err: %0d injected flits logged, expected %0d", logged, link_err_injected));
+    $display("[%0d] link err: %0d unexpected responses injected over %0d traffic phases", cycle, link_err_injected,
+             phase);
+    u_home.set_trackers(16);
   endtask
 
   // Fault record: the first failing line is kept, later ones count, W1C to VALID re-arms; o_irq follows
