@@ -59,6 +59,7 @@ check() {
 }
 
 check msg "$here/clb_msg.m" pass
+check msg_home4 "$here/clb_msg.m" pass "NT: 2;/NT: 4;"
 check msg_no_inorder "$here/clb_msg.m" fail "ENFORCE_INORDER: true/ENFORCE_INORDER: false"
 check msg_no_hold "$here/clb_msg.m" fail "ENFORCE_HOLD: true/ENFORCE_HOLD: false"
 check msg_no_oldest "$here/clb_msg.m" fail "OLDEST_CREDIT: true/OLDEST_CREDIT: false"
