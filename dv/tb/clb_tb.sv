@@ -370,6 +370,8 @@ module clb_tb
   `include "clb_tests.svh"
   `include "clb_tests_link.svh"
   `include "clb_tests_ext.svh"
+  `include "clb_tests_commit.svh"
+  `include "clb_tests_mut.svh"
 
   // Test dispatcher
   initial begin
@@ -389,6 +391,8 @@ module clb_tb
     run_tb_test(test_name, found);
     if (!found) run_link_test(test_name, found);
     if (!found) run_ext_test(test_name, found);
+    if (!found) run_commit_test(test_name, found);
+    if (!found) run_mut_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
