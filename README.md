@@ -1,0 +1,101 @@
+# Calella-IOCB
+
+Calella-IOCB is an I/O-coherent bridge for an 8K smart-TV SoC. It takes one AXI4 slave port from
+the media masters, cuts every burst into 64-byte lines, checks each line against a table of
+secure-content regions, carries the master's 3-bit content-protection tag downstream, and issues
+snooped or non-snooped line requests on a credit-based coherent link toward a home node. Writes on
+one ordering chain become visible in the order they were issued, because their CompAcks leave in
+chain order.
+
+```
+            AXI4 slave                                             coherent link
+   AR ──►┌────────────┐ alloc ┌──────────┐ result ┌────────────┐ TXREQ ┌──────────┐──► TXREQ
+   AW ──►│ clb_axi_in │──────►│ clb_check│───────►│ clb_rd_trk │──────►│          │──► TXDAT
+    W ──►│  splitters │──┐    │ regions  │   ┌───►│ clb_wr_trk │◄─────►│ clb_link │──► TXRSP
+    B ◄──│  W buffer  │  │    │ APB regs │   │    └────────────┘  rsp  │ credits  │◄── RXRSP x2
+    R ◄──│  R, B      │  └───►┌──────────┐   │          ▲              │          │◄── RXDAT
+         └────────────┘       │clb_hazard│───┘          │ data, acks   └──────────┘
+               ▲  ▲           │ line CAM │              │
+               │  └───────────┴──────────┴──────────────┘
+   APB ──► clb_check                                      o_irq ◄── fault record
+```
+
+## Features
+
+| Feature | Large build | Small build |
+|---|---|---|
+| AXI and link data width | 256 bits | 128 bits |
+| Reads in flight (read trackers, reorder buffer lines) | 96 | 48 |
+| Ordered writes in flight (write trackers, write buffer lines) | 64 | 32 |
+| Secure-content regions | 32 | 16 |
+
+- INCR bursts up to 256 beats, WRAP, FIXED, narrow and unaligned transfers, split into 64-byte lines.
+- Region check before ownership: secure bit, allowed-master mask, tag direction, snoop attribute.
+- Weak ordering (a chain per AXI ID) or strong ordering (one chain for the port), selected by a
+  register and changed only at a commit.
+- Retry and credit-grant handling per request class, with write credits given by allocation age.
+- APB4 register file with shadow region registers, commit, fault record and interrupt.
+
+The interface is specified in [doc/interface.rst](doc/interface.rst), and the design review table is in
+[doc/design_review.rst](doc/design_review.rst). Software sees the registers through
+[include/clb_regs.h](include/clb_regs.h).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| rtl/ | the design, with the file list `rtl/clb.f` |
+| dv/ | testbench, reference model and test lists (`dv/tests/cases/`) |
+| doc/ | specification and design review |
+| include/ | C register header |
+| syn/ | synthesis constraints |
+| tools/ | everything that names the vendor tools (see [tools/README.rst](tools/README.rst)) |
+
+## Running the checks
+
+The test command is:
+
+```
+make lint test elab mutants
+```
+
+`make lint` reads both builds with Verilator (`-Wall`) and slang. `make test` runs the write
+tracker's own testbench and every top-level test listed in `dv/tests/cases/` in the simulator, in both
+builds. `make elab` checks the elaborated design for latches, combinational loops and undriven or
+multiply driven nets. `make mutants` plants each of the 30 deliberate test bugs of
+`dv/mutants/mutants.tsv` in a copy of the RTL and checks that its test fails. `.ci/run` installs what
+these need and runs the same command.
+
+`make synth` synthesizes the large build at the ASAP7 slow corner, and `make model` runs the protocol
+models. Neither is part of CI. The tools behind each target are listed in `tools/README.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Conditions | Target of make |
+|---|---|---|---|---|
+| AR to first TXREQ at zero load | at most 6 cycles | 5 (large), 5 (small) | `test_latency` | `make test` |
+| AW to first TXREQ at zero load, W with AW | at most 6 cycles | 5 (large), 6 (small) | `test_latency` | `make test` |
+| Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
+| Ordered write bandwidth | 90% of peak | 90.4% (large), 90.9% (small) | one ID, strong mode, grant latency 40 to 100, 5% retried (`perf_write_bw`) | `make test` |
+| Full duplex, large build | none | reads 96.1%, writes 94.2% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +107.9 ps by the layout estimate, +31.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 194,359, of which 41,555 registers | area 37,130.9 um2 | `make synth` |
+
+The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
+
+## Known issues
+
+- The ordered write bandwidth meets its target with little margin (90.4% in the large build). Other
+  seeds and the other simulator have measured between 90.0% and 92.8%, and one run on an earlier
+  build measured 89.98%.
+- The small build's write latency at zero load is exactly the 6-cycle limit, because its four W beats
+  arrive over four cycles.
+- Line and branch coverage, the formal proofs and the layout (`make pnr`, equivalence of the routed
+  netlist, gate-level simulation) are not built yet.
+- The reference model ties link transactions to AXI reads by line address, so random tests keep two
+  outstanding reads of one line on different IDs apart.
+- A home that breaks the rule that the flits of one read are not interleaved with another read's
+  leaves that read waiting for ever. The bridge flags the stray flit as a link error but does not
+  recover.
+- Synthesis warns that the read index of a FIFO whose depth is not a power of two can pass the end of
+  its array. The pointer wraps at the depth, so it never does.
