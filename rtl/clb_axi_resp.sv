@@ -59,7 +59,6 @@ module clb_axi_resp
   localparam int LANE_SEL_W = LINE_OFS_W - LANE_LSB;
   localparam int BEATS_PER_LINE = LINE_W / DATA_W;
   localparam int BEAT_CNT_W = LINE_OFS_W;
-  localparam int WRAP_LEN_W = 4;
   localparam int LINE_Q_DEPTH = 2;
   localparam int LINE_CNT_W = $clog2(LINE_Q_DEPTH + 1);
   localparam int BT_SEL_W = $clog2(NUM_WR);
@@ -101,10 +100,6 @@ module clb_axi_resp
   logic [LINE_OFS_W-1:0] beat_addr_r;
   logic [BEAT_CNT_W-1:0] beat_cnt_r;
   logic [LINE_OFS_W-1:0] cur_addr;
-  logic [LINE_OFS_W-1:0] size_mask;
-  logic [LINE_OFS_W-1:0] aligned_addr;
-  logic [LINE_OFS_W-1:0] incr_addr;
-  logic [LINE_OFS_W-1:0] wrap_mask;
   logic [LINE_OFS_W-1:0] next_addr;
   logic [LANE_SEL_W-1:0] lane_sel;
   logic [DATA_W-1:0]     lane_data;
@@ -219,18 +214,8 @@ module clb_axi_resp
 
   // Walk the beat addresses of the head line
   assign cur_addr     = started_r ? beat_addr_r : head.info.offset;
-  assign size_mask    = LINE_OFS_W'((8'd1 << head.info.size) - 8'd1);
-  assign aligned_addr = cur_addr & ~size_mask;
-  assign incr_addr    = aligned_addr + LINE_OFS_W'(8'd1 << head.info.size);
-  assign wrap_mask    = LINE_OFS_W'({4'd0, head.info.wrap_len} << head.info.size) | size_mask;
-
-  always_comb begin
-    case (head.info.burst)
-      BURST_FIXED: next_addr = cur_addr;
-      BURST_WRAP:  next_addr = (aligned_addr & ~wrap_mask) | (incr_addr & wrap_mask);
-      default:     next_addr = incr_addr;
-    endcase
-  end
+  assign next_addr = LINE_OFS_W'(next_beat_addr(PAGE_OFS_W'(cur_addr), head.info.size, head.info.wrap_len,
+                                                head.info.burst));
 
   assign final_beat = (beat_cnt_r == head.info.final_beat);
   assign lane_sel   = cur_addr[LINE_OFS_W-1:LANE_LSB];

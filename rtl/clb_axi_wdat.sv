@@ -54,7 +54,6 @@ module clb_axi_wdat
   localparam int LANE_LSB = $clog2(STRB_W);
   localparam int LANE_SEL_W = LINE_OFS_W - LANE_LSB;
   localparam int BEATS_PER_LINE = LINE_W / DATA_W;
-  localparam int WRAP_LEN_W = 4;
   localparam int BURST_Q_DEPTH = 8;
   localparam int BURST_CNT_W = $clog2(BURST_Q_DEPTH + 1);
   localparam int SLOT_CNT_W = $clog2(NUM_WR + 1);
@@ -88,10 +87,6 @@ module clb_axi_wdat
   logic [AW_ADDR_W-1:0]   beat_addr_r;
   logic [LEN_W-1:0]       beat_cnt_r;
   logic [AW_ADDR_W-1:0]   cur_addr;
-  logic [AW_ADDR_W-1:0]   size_mask;
-  logic [AW_ADDR_W-1:0]   aligned_addr;
-  logic [AW_ADDR_W-1:0]   incr_addr;
-  logic [AW_ADDR_W-1:0]   wrap_mask;
   logic [AW_ADDR_W-1:0]   next_addr;
   logic                   burst_last;
   logic                   line_close;
@@ -174,18 +169,7 @@ module clb_axi_wdat
 
   // Walk the beat addresses of the head burst
   assign cur_addr     = started_r ? beat_addr_r : head.addr;
-  assign size_mask    = (AW_ADDR_W'(1) << head.size) - AW_ADDR_W'(1);
-  assign aligned_addr = cur_addr & ~size_mask;
-  assign incr_addr    = aligned_addr + (AW_ADDR_W'(1) << head.size);
-  assign wrap_mask    = (AW_ADDR_W'(head.len[WRAP_LEN_W-1:0]) << head.size) | size_mask;
-
-  always_comb begin
-    case (head.burst)
-      BURST_FIXED: next_addr = cur_addr;
-      BURST_WRAP:  next_addr = (aligned_addr & ~wrap_mask) | (incr_addr & wrap_mask);
-      default:     next_addr = incr_addr;
-    endcase
-  end
+  assign next_addr = next_beat_addr(cur_addr, head.size, head.len[WRAP_LEN_W-1:0], head.burst);
 
   // Close the line when the next beat leaves it
   assign burst_last = (beat_cnt_r == head.len);
@@ -221,7 +205,7 @@ module clb_axi_wdat
 
   // Mask strobes to the bytes of the beat's size container
   assign lane_start     = cur_addr[LANE_LSB-1:0];
-  assign lane_size_mask = size_mask[LANE_LSB-1:0];
+  assign lane_size_mask = LANE_LSB'((8'd1 << head.size) - 8'd1);
   assign lane_sel       = cur_addr[LINE_OFS_W-1:LANE_LSB];
 
   always_comb begin

@@ -67,6 +67,29 @@ package clb_pkg;
     logic [BT_IDX_W-1:0]    bt_idx;
   } line_desc_t;
 
+  // Beat walks work within a 4 KB page, and a WRAP burst has at most 16 beats
+  localparam int PAGE_OFS_W = 12;
+  localparam int WRAP_LEN_W = 4;
+
+  // Address of the next beat of a burst
+  function automatic logic [PAGE_OFS_W-1:0] next_beat_addr(
+    input logic [PAGE_OFS_W-1:0] addr, input logic [SIZE_W-1:0] size, input logic [WRAP_LEN_W-1:0] wrap_len,
+    input axi_burst_e burst);
+    logic [PAGE_OFS_W-1:0] size_mask;
+    logic [PAGE_OFS_W-1:0] aligned;
+    logic [PAGE_OFS_W-1:0] incr;
+    logic [PAGE_OFS_W-1:0] wrap_mask;
+    size_mask = (PAGE_OFS_W'(1) << size) - PAGE_OFS_W'(1);
+    aligned   = addr & ~size_mask;
+    incr      = aligned + (PAGE_OFS_W'(1) << size);
+    wrap_mask = (PAGE_OFS_W'(wrap_len) << size) | size_mask;
+    case (burst)
+      BURST_FIXED: return addr;
+      BURST_WRAP:  return (aligned & ~wrap_mask) | (incr & wrap_mask);
+      default:     return incr;
+    endcase
+  endfunction
+
   // True when sequence number a was taken before b
   function automatic logic seq_older(input logic [AW_SEQ_W-1:0] a, input logic [AW_SEQ_W-1:0] b);
     logic [AW_SEQ_W-1:0] diff;
