@@ -185,7 +185,7 @@ module clb_rd_rob
       .WIDTH(LINE_W)
     ) u_bank (
       .i_clk  (i_clk),
-      .i_en   (bank_read[b] || bank_write[b]),
+      .i_en   (i_rst_n && (bank_read[b] || bank_write[b])),
       .i_we   (bank_write[b]),
       .i_addr (addr),
       .i_wdata(pend_data_r),
