@@ -266,7 +266,9 @@ Mode changes
 
 The ordering mode changes only at a commit (see Registers). A commit that changes the mode waits until
 no write line is in flight, so a chain never mixes modes. A burst cut by the commit continues under the
-new mode with its error status kept.
+new mode with its error status kept. Every line, read or write, follows the mode that is active when
+it is split, like the region table. A read accepted in strong mode behind a write whose lines are not
+yet split, and split itself after a commit to weak mode, is therefore not ordered against that write.
 
 Coherent link
 -------------
