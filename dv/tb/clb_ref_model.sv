@@ -45,6 +45,7 @@ package clb_ref_pkg;
     byte_t data[LINE_BYTES];
     bit be[LINE_BYTES];
     byte_t prev[LINE_BYTES];
+    byte_q_t prev_alt[LINE_BYTES];
     byte_t exp[LINE_BYTES];
     byte_q_t alt[LINE_BYTES];
     bit [2:0] res_tag;
@@ -178,6 +179,7 @@ package clb_ref_pkg;
         a = {l.line, 6'(b)};
         img_alt[a].push_back(l.prev[b]);
         img_alt[a].push_back(l.data[b]);
+        foreach (l.prev_alt[b][k]) img_alt[a].push_back(l.prev_alt[b][k]);
       end
     endfunction
 
@@ -413,8 +415,14 @@ package clb_ref_pkg;
                 !(o.strong_mode && l.strong_mode)) img_alt[a].push_back(img.exists(a) ? img[a] : init_byte(a));
           end
         end
-        if (l.can_fail) img_alt[a].push_back(mem(a));
-        else if (img_alt.exists(a) && !has_other_chain(l, b)) img_alt.delete(a);
+
+        // Keep the values this write replaces for weak reads until it is acknowledged
+        if (l.can_fail) begin
+          img_alt[a].push_back(mem(a));
+        end else if (img_alt.exists(a) && !has_other_chain(l, b)) begin
+          l.prev_alt[b] = img_alt[a];
+          img_alt.delete(a);
+        end
         img[a] = l.data[b];
       end
 
@@ -466,6 +474,7 @@ package clb_ref_pkg;
         evaluate(l, either);
         note_fault(l);
         strong_read = either ? (active_strong & pending_strong) : active_strong;
+        l.strong_mode = strong_read;
         for (int b = 0; b < LINE_BYTES; b++) begin
           bit [39:0] a;
           a = {l.line, 6'(b)};
@@ -477,18 +486,24 @@ package clb_ref_pkg;
           end
         end
 
-        // Weak mode leaves the order against writes in flight free
-        if (!strong_read) begin
-          foreach (wr_lines[j]) begin
-            clb_line w;
-            w = wr_lines[j];
-            if (w.line != l.line || !w.can_pass || w.acked) continue;
-            for (int b = 0; b < LINE_BYTES; b++) if (w.be[b]) l.alt[b].push_back(w.prev[b]);
-          end
-        end
+        if (!strong_read) unorder_read(l);
         all_lines.push_back(l);
       end
       r_wait[id].push_back(t);
+    endfunction
+
+    // Allow a weak read to miss any older write to its line still in flight
+    function void unorder_read(clb_line l);
+      foreach (wr_lines[j]) begin
+        clb_line w;
+        w = wr_lines[j];
+        if (w.gseq > l.gseq || w.line != l.line || !w.can_pass || w.acked) continue;
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (!w.be[b]) continue;
+          l.alt[b].push_back(w.prev[b]);
+          foreach (w.prev_alt[b][k]) l.alt[b].push_back(w.prev_alt[b][k]);
+        end
+      end
     endfunction
 
     // W handshake
@@ -784,6 +799,9 @@ package clb_ref_pkg;
             fault_maybe++;
           end
         end
+
+        // A strong read not yet requested may still be split after a change to weak mode
+        if (!l.is_write && l.strong_mode && !l.sent && !pending_strong) unorder_read(l);
         if (active_strong != pending_strong) l.mode_known = 0;
       end
     endfunction

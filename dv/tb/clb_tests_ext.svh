@@ -525,13 +525,15 @@
         if (first_retry < 0) first_retry = u_home.rsp_log[i].cycle;
         last_retry = u_home.rsp_log[i].cycle;
       end
+
+      // Count a grant on the other lane in the last Retry's cycle, which still precedes its re-send
       grants_between = 0;
       foreach (u_home.rsp_log[i]) if (u_home.rsp_log[i].rsp.kind == RSP_CREDIT_GRANT && u_home.rsp_log[i].rsp.cls == CLASS_WRITE &&
-                                      u_home.rsp_log[i].cycle > first_retry && u_home.rsp_log[i].cycle < last_retry)
+                                      u_home.rsp_log[i].cycle > first_retry && u_home.rsp_log[i].cycle <= last_retry)
         grants_between++;
-      $display("[%0d] retry order: %0d write Retries from %0d to %0d, %0d CreditGrants between them", cycle, retries_w,
-               first_retry, last_retry, grants_between);
-      if (grants_between == 0) tb_error("retry order: no CreditGrant arrived between two Retries");
+      $display("[%0d] retry order: %0d write Retries from %0d to %0d, %0d CreditGrants after the first and by the last",
+               cycle, retries_w, first_retry, last_retry, grants_between);
+      if (grants_between == 0) tb_error("retry order: no CreditGrant arrived after the first Retry and by the last");
 
       // Chain order, memory and credit age
       chain_b = '{n_addr, o_addr};
