@@ -78,10 +78,12 @@ models. Neither is part of CI. The tools behind each target are listed in `tools
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
 | Ordered write bandwidth | 90% of peak | 90.4% (large), 90.9% (small) | one ID, strong mode, grant latency 40 to 100, 5% retried (`perf_write_bw`) | `make test` |
 | Full duplex, large build | none | reads 96.1%, writes 94.2% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +107.9 ps by the layout estimate, +31.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 194,359, of which 41,555 registers | area 37,130.9 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +133.6 ps by the layout estimate, +169.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 195,233, of which 41,555 registers | area 37,214.7 um2 | `make synth` |
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
+The synthesis figures are estimates before placement. Synthesis trades spare time for area, so the
+slack moves by tens of picoseconds from one RTL change to the next. No layout has been run.
 
 ## Known issues
 
