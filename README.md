@@ -81,6 +81,10 @@ models. Neither is part of CI. The tools behind each target are listed in `tools
 | Worst setup slack at 360 MHz, large build | 0 ps or more | +133.6 ps by the layout estimate, +169.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
 | Cells, large build | none | 195,233, of which 41,555 registers | area 37,214.7 um2 | `make synth` |
 
+`make model` runs eight protocol model checks, and all eight give their expected result: the message
+model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
+ordering rule fails. The largest run explores 6.6 million states in about two minutes.
+
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The synthesis figures are estimates before placement. Synthesis trades spare time for area, so the
 slack moves by tens of picoseconds from one RTL change to the next. No layout has been run.
