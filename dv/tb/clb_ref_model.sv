@@ -331,23 +331,34 @@ package clb_ref_pkg;
       outstanding++;
     endfunction
 
+    // Take the submitted burst that a handshake accepts, compare its fields and split it
+    function clb_burst take_submitted(bit is_write, bit [7:0] id, bit [39:0] addr, int len, int size,
+                                      int kind, bit [2:0] prot, bit [5:0] user);
+      clb_burst t;
+      string chan;
+      chan = is_write ? "AW" : "AR";
+      if ((is_write ? wr_sub.size() : rd_sub.size()) == 0) begin
+        err($sformatf("%s accepted with nothing submitted (id %0h addr %0h)", chan, id, addr));
+        return null;
+      end
+      t = is_write ? wr_sub.pop_front() : rd_sub.pop_front();
+      if (t.id != id || t.addr != addr || t.len != len || t.size != size || t.kind != kind ||
+          t.prot != prot || t.user != user)
+        err($sformatf("%s fields differ from the submitted burst (id %0h addr %0h)", chan, id, addr));
+      t.accept_cycle = cycle;
+      split(t);
+      t.table_either = commit_pending;
+      return t;
+    endfunction
+
     // AW handshake: split, check, merge data and apply passing lines to the image
     function void aw_accept(bit [7:0] id, bit [39:0] addr, int len, int size, int kind,
                             bit [2:0] prot, bit [5:0] user);
       clb_burst t;
       bit either;
-      if (wr_sub.size() == 0) begin
-        err($sformatf("AW accepted with nothing submitted (id %0h addr %0h)", id, addr));
-        return;
-      end
-      t = wr_sub.pop_front();
-      if (t.id != id || t.addr != addr || t.len != len || t.size != size || t.kind != kind ||
-          t.prot != prot || t.user != user)
-        err($sformatf("AW fields differ from the submitted burst (id %0h addr %0h)", id, addr));
-      t.accept_cycle = cycle;
-      split(t);
-      either = commit_pending;
-      t.table_either = either;
+      t = take_submitted(1'b1, id, addr, len, size, kind, prot, user);
+      if (t == null) return;
+      either = t.table_either;
 
       // Merge beats into their lines
       for (int n = 0; n <= t.len; n++) begin
@@ -455,18 +466,9 @@ package clb_ref_pkg;
                             bit [2:0] prot, bit [5:0] user);
       clb_burst t;
       bit either;
-      if (rd_sub.size() == 0) begin
-        err($sformatf("AR accepted with nothing submitted (id %0h addr %0h)", id, addr));
-        return;
-      end
-      t = rd_sub.pop_front();
-      if (t.id != id || t.addr != addr || t.len != len || t.size != size || t.kind != kind ||
-          t.prot != prot || t.user != user)
-        err($sformatf("AR fields differ from the submitted burst (id %0h addr %0h)", id, addr));
-      t.accept_cycle = cycle;
-      split(t);
-      either = commit_pending;
-      t.table_either = either;
+      t = take_submitted(1'b0, id, addr, len, size, kind, prot, user);
+      if (t == null) return;
+      either = t.table_either;
       foreach (t.lines[i]) begin
         clb_line l;
         bit strong_read;
