@@ -74,6 +74,12 @@ module clb_axi_in
   output logic [RD_IDX_W-1:0] o_alloc_rd_idx,
   output logic [WR_IDX_W-1:0] o_alloc_wr_idx,
   output line_desc_t          o_alloc_desc,
+  output logic                o_alloc_rd_pend,
+
+  // Pending reads
+  output logic [AW_SEQ_W-1:0] o_split_seq,
+  input  logic                i_pend_chk,
+  input  logic                i_rd_pend,
 
   // Write line data complete, to the write tracker
   output logic                o_wdata_valid,
@@ -163,6 +169,10 @@ module clb_axi_in
     .o_alloc_rd_idx (o_alloc_rd_idx),
     .o_alloc_wr_idx (o_alloc_wr_idx),
     .o_alloc_desc   (o_alloc_desc),
+    .o_alloc_rd_pend(o_alloc_rd_pend),
+    .o_split_seq    (o_split_seq),
+    .i_pend_chk     (i_pend_chk),
+    .i_rd_pend      (i_rd_pend),
     .i_bt_free_valid(bt_free_valid),
     .i_bt_free_idx  (bt_free_idx),
     .o_bt_alloc     (bt_alloc),

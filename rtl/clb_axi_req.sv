@@ -51,6 +51,12 @@ module clb_axi_req
   output logic [RD_IDX_W-1:0] o_alloc_rd_idx,
   output logic [WR_IDX_W-1:0] o_alloc_wr_idx,
   output line_desc_t          o_alloc_desc,
+  output logic                o_alloc_rd_pend,
+
+  // Pending reads: AWs fully split, a check that takes the bus, any read still pending
+  output logic [AW_SEQ_W-1:0] o_split_seq,
+  input  logic                i_pend_chk,
+  input  logic                i_rd_pend,
 
   // B table entry
   input  logic                i_bt_free_valid,
@@ -105,6 +111,7 @@ module clb_axi_req
   logic                   stamp_stall;
   logic [AW_SEQ_W-1:0]    oldest_stamp;
   logic                   read_waiting;
+  logic [AW_SEQ_W-1:0]    split_count_r;
 
   // Queues
   burst_entry_t           aw_push_entry;
@@ -146,10 +153,9 @@ module clb_axi_req
   logic                   wr_line_valid;
   line_desc_t             wr_line;
 
-  // Strong-mode read hold
+  // Strong-mode pending read
   logic [PENDING_AW-1:0]  pend_hit;
-  logic                   rd_hold;
-  logic                   rd_held_r;
+  logic                   rd_pend;
 
   // Allocation choice
   logic                   rd_cand;
@@ -168,9 +174,20 @@ module clb_axi_req
     end
   end
 
-  // Find the oldest read not yet fully allocated
-  assign read_waiting = rd_line_valid || !ar_queue_empty;
-  assign oldest_stamp = rd_line_valid ? rd_line.aw_seq : ar_head.aw_seq;
+  // Find the oldest stamp of a read not yet allocated or still pending
+  assign read_waiting = rd_line_valid || !ar_queue_empty || i_rd_pend;
+
+  // A pending read's stamp is never older than the oldest AW not fully split, and reads behind it
+  // carry later stamps, so that AW's number bounds every waiting stamp from below.
+  always_comb begin
+    if (i_rd_pend) begin
+      oldest_stamp = split_count_r;
+    end else if (rd_line_valid) begin
+      oldest_stamp = rd_line.aw_seq;
+    end else begin
+      oldest_stamp = ar_head.aw_seq;
+    end
+  end
 
   // Stall AW before a waiting read stamp could look younger than a later AW
   assign stamp_stall = read_waiting && ((aw_count_r - oldest_stamp) >= STAMP_GAP);
@@ -338,6 +355,17 @@ module clb_axi_req
   assign pend_clear     = grant_wr && wr_line.last;
   assign pend_clear_idx = wr_line.aw_seq[PENDING_IDX_W-1:0];
 
+  // Count fully split AWs, which are split in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_count_r <= '0;
+    end else if (pend_clear) begin
+      split_count_r <= split_count_r + AW_SEQ_W'(1);
+    end
+  end
+
+  assign o_split_seq = split_count_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r <= '0;
@@ -363,7 +391,7 @@ module clb_axi_req
     end
   end
 
-  // Hold a strong-mode read that falls in an older AW still being split
+  // Mark a strong-mode read that falls in an older AW still being split
   always_comb begin
     for (int i = 0; i < PENDING_AW; i++) begin
       logic above_first;
@@ -375,24 +403,14 @@ module clb_axi_req
     end
   end
 
-  assign rd_hold = i_strong && (|pend_hit);
+  assign rd_pend = i_strong && (|pend_hit);
 
-  // Remember a hold so a waiting read lets writes pass
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_held_r <= 1'b0;
-    end else begin
-      rd_held_r <= rd_line_valid && rd_hold;
-    end
-  end
+  // Alternate reads and writes on the allocation bus, and leave it to a pending read's check
+  assign rd_cand = rd_line_valid && i_rd_free_valid && !i_stop_rd && !i_pend_chk;
+  assign wr_cand = wr_line_valid && i_wr_free_valid && !i_stop_wr && !i_pend_chk;
 
-  // Alternate reads and writes on the allocation bus
-  assign rd_cand = rd_line_valid && i_rd_free_valid && !i_stop_rd;
-  assign wr_cand = wr_line_valid && i_wr_free_valid && !i_stop_wr;
-
-  // Steer the descriptor without the hold, which is a late compare
-  assign sel_rd   = rd_cand && (!wr_cand || (prefer_rd_r && !rd_held_r));
-  assign grant_rd = sel_rd && !rd_hold;
+  assign sel_rd   = rd_cand && (!wr_cand || prefer_rd_r);
+  assign grant_rd = sel_rd;
   assign grant_wr = wr_cand && !sel_rd;
 
   always_ff @(posedge i_clk) begin
@@ -408,6 +426,7 @@ module clb_axi_req
   assign o_alloc_rd_idx = i_rd_free_idx;
   assign o_alloc_wr_idx = i_wr_free_idx;
   assign o_alloc_desc   = sel_rd ? rd_line : wr_line;
+  assign o_alloc_rd_pend = rd_pend;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -435,10 +454,21 @@ module clb_axi_req
     !(o_alloc_rd && o_alloc_wr));
 
   alloc_rd_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_rd |-> i_rd_free_valid && !i_stop_rd && !rd_hold);
+    o_alloc_rd |-> i_rd_free_valid && !i_stop_rd && !i_pend_chk);
 
   alloc_wr_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_wr |-> i_wr_free_valid && !i_stop_wr);
+    o_alloc_wr |-> i_wr_free_valid && !i_stop_wr && !i_pend_chk);
+
+  // Pending only in strong mode, and only beside an older AW still being split
+  alloc_pend_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_rd && o_alloc_rd_pend |-> i_strong && seq_older(split_count_r, rd_line.aw_seq));
+
+  // The split count follows the oldest AW with lines left
+  split_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_line_valid |-> wr_line.aw_seq == split_count_r);
+
+  split_slots_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (aw_count_r - split_count_r) <= AW_SEQ_W'(PENDING_AW));
 
   alloc_bt_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bt_alloc |-> i_bt_free_valid);

@@ -10,51 +10,60 @@ module clb_check
   localparam int RD_IDX_W = $clog2(NUM_RD),
   localparam int WR_IDX_W = $clog2(NUM_WR)
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
 
   // APB4
-  input  logic                  i_psel,
-  input  logic                  i_penable,
-  input  logic                  i_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_paddr,
-  input  logic [APB_DATA_W-1:0] i_pwdata,
-  input  logic [3:0]            i_pstrb,
-  input  logic [PROT_W-1:0]     i_pprot,
-  output logic                  o_pready,
-  output logic [APB_DATA_W-1:0] o_prdata,
-  output logic                  o_pslverr,
+  input  logic                   i_psel,
+  input  logic                   i_penable,
+  input  logic                   i_pwrite,
+  input  logic [APB_ADDR_W-1:0]  i_paddr,
+  input  logic [APB_DATA_W-1:0]  i_pwdata,
+  input  logic [3:0]             i_pstrb,
+  input  logic [PROT_W-1:0]      i_pprot,
+  output logic                   o_pready,
+  output logic [APB_DATA_W-1:0]  o_prdata,
+  output logic                   o_pslverr,
 
-  output logic                  o_irq,
+  output logic                   o_irq,
 
   // Allocation bus
-  input  logic                  i_alloc_rd,
-  input  logic                  i_alloc_wr,
-  input  logic [RD_IDX_W-1:0]   i_alloc_rd_idx,
-  input  logic [WR_IDX_W-1:0]   i_alloc_wr_idx,
-  input  line_desc_t            i_alloc_desc,
+  input  logic                   i_alloc_rd,
+  input  logic                   i_alloc_wr,
+  input  logic [RD_IDX_W-1:0]    i_alloc_rd_idx,
+  input  logic [WR_IDX_W-1:0]    i_alloc_wr_idx,
+  input  line_desc_t             i_alloc_desc,
+  input  logic                   i_alloc_rd_pend,
+
+  // Check of a read that leaves the pending state
+  input  logic                   i_pend_chk_valid,
+  input  logic [RD_IDX_W-1:0]    i_pend_chk_idx,
+  input  logic [LINE_ADDR_W-1:0] i_pend_chk_line,
+  input  logic [MASTER_W-1:0]    i_pend_chk_master,
+  input  logic [TAG_W-1:0]       i_pend_chk_tag,
+  input  logic                   i_pend_chk_nonsecure,
 
   // Check results, two cycles after allocation
-  output logic                  o_chk_rd_valid,
-  output logic                  o_chk_wr_valid,
-  output logic [RD_IDX_W-1:0]   o_chk_rd_idx,
-  output logic [WR_IDX_W-1:0]   o_chk_wr_idx,
-  output logic                  o_chk_pass,
-  output logic                  o_chk_snoop,
+  output logic                   o_chk_rd_valid,
+  output logic                   o_chk_wr_valid,
+  output logic [RD_IDX_W-1:0]    o_chk_rd_idx,
+  output logic [WR_IDX_W-1:0]    o_chk_wr_idx,
+  output logic                   o_chk_pass,
+  output logic                   o_chk_snoop,
 
   // Active mode and commit control
-  output logic                  o_strong,
-  output logic                  o_stop_rd,
-  output logic                  o_stop_wr,
+  output logic                   o_strong,
+  output logic                   o_stop_rd,
+  output logic                   o_stop_wr,
 
   // Drain status from the trackers
-  input  logic                  i_wr_wait_data,
-  input  logic                  i_wr_unaccepted,
-  input  logic                  i_wr_busy,
-  input  logic                  i_rd_unaccepted,
+  input  logic                   i_wr_wait_data,
+  input  logic                   i_wr_unaccepted,
+  input  logic                   i_wr_busy,
+  input  logic                   i_rd_unaccepted,
 
   // Unexpected link response seen
-  input  logic                  i_link_err
+  input  logic                   i_link_err
 );
 
   localparam int LIMIT_W = LINE_ADDR_W + 1;
@@ -148,6 +157,13 @@ module clb_check
     .i_alloc_rd_idx      (i_alloc_rd_idx),
     .i_alloc_wr_idx      (i_alloc_wr_idx),
     .i_alloc_desc        (i_alloc_desc),
+    .i_alloc_rd_pend     (i_alloc_rd_pend),
+    .i_pend_chk_valid    (i_pend_chk_valid),
+    .i_pend_chk_idx      (i_pend_chk_idx),
+    .i_pend_chk_line     (i_pend_chk_line),
+    .i_pend_chk_master   (i_pend_chk_master),
+    .i_pend_chk_tag      (i_pend_chk_tag),
+    .i_pend_chk_nonsecure(i_pend_chk_nonsecure),
     .i_region_enable     (region_enable),
     .i_region_secure     (region_secure),
     .i_region_snooped    (region_snooped),
@@ -176,6 +192,8 @@ module clb_check
     o_stop_wr |-> !i_alloc_wr);
   no_rd_alloc_stopped_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_rd |-> !i_alloc_rd);
+  no_pend_chk_stopped_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stop_rd |-> !i_pend_chk_valid);
   pready_reset_a : assert property (@(posedge i_clk)
     !i_rst_n |-> !o_pready);
   pready_access_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,6 +19,15 @@ module clb_check_match
   input logic       [RD_IDX_W-1:0] i_alloc_rd_idx,
   input logic       [WR_IDX_W-1:0] i_alloc_wr_idx,
   input line_desc_t                i_alloc_desc,
+  input logic                      i_alloc_rd_pend,
+
+  // Check of a read that leaves the pending state, on a cycle with no allocation
+  input logic                      i_pend_chk_valid,
+  input logic [      RD_IDX_W-1:0] i_pend_chk_idx,
+  input logic [   LINE_ADDR_W-1:0] i_pend_chk_line,
+  input logic [      MASTER_W-1:0] i_pend_chk_master,
+  input logic [         TAG_W-1:0] i_pend_chk_tag,
+  input logic                      i_pend_chk_nonsecure,
 
   // Active region table
   input logic [NUM_REGIONS-1:0]                  i_region_enable,
@@ -54,6 +63,13 @@ module clb_check_match
 
   logic                   alloc_valid;
   logic [      IDX_W-1:0] alloc_idx;
+  logic                   in_rd;
+  logic                   in_valid;
+  logic [      IDX_W-1:0] in_idx;
+  logic [LINE_ADDR_W-1:0] in_line;
+  logic [   MASTER_W-1:0] in_master;
+  logic [      TAG_W-1:0] in_tag;
+  logic                   in_nonsecure;
   logic [NUM_REGIONS-1:0] hit;
 
   logic                   s1_rd_r;
@@ -81,15 +97,21 @@ module clb_check_match
   logic                   chk_pass_r;
   logic                   chk_snoop_r;
 
-  // Stage 1: compare against base and limit
-  assign alloc_valid = i_alloc_rd || i_alloc_wr;
-  assign alloc_idx   = i_alloc_wr ? IDX_W'(i_alloc_wr_idx) : IDX_W'(i_alloc_rd_idx);
+  // Pick the allocated line or a pending read's check, which has the cycle to itself
+  assign alloc_valid  = i_alloc_rd || i_alloc_wr;
+  assign alloc_idx    = i_alloc_wr ? IDX_W'(i_alloc_wr_idx) : IDX_W'(i_alloc_rd_idx);
+  assign in_rd        = (i_alloc_rd && !i_alloc_rd_pend) || i_pend_chk_valid;
+  assign in_valid     = alloc_valid || i_pend_chk_valid;
+  assign in_idx       = i_pend_chk_valid ? IDX_W'(i_pend_chk_idx) : alloc_idx;
+  assign in_line      = i_pend_chk_valid ? i_pend_chk_line : i_alloc_desc.line;
+  assign in_master    = i_pend_chk_valid ? i_pend_chk_master : i_alloc_desc.master;
+  assign in_tag       = i_pend_chk_valid ? i_pend_chk_tag : i_alloc_desc.tag;
+  assign in_nonsecure = i_pend_chk_valid ? i_pend_chk_nonsecure : i_alloc_desc.prot[NONSECURE_BIT];
 
+  // Stage 1: compare against base and limit
   always_comb begin
     for (int n = 0; n < NUM_REGIONS; n++) begin
-      hit[n] = i_region_enable[n]
-            && (i_alloc_desc.line >= i_region_base[n])
-            && ({1'b0, i_alloc_desc.line} < i_region_limit[n]);
+      hit[n] = i_region_enable[n] && (in_line >= i_region_base[n]) && ({1'b0, in_line} < i_region_limit[n]);
     end
   end
 
@@ -98,18 +120,18 @@ module clb_check_match
       s1_rd_r <= 1'b0;
       s1_wr_r <= 1'b0;
     end else begin
-      s1_rd_r <= i_alloc_rd;
+      s1_rd_r <= in_rd;
       s1_wr_r <= i_alloc_wr;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc_valid) begin
-      s1_idx_r       <= alloc_idx;
-      s1_line_r      <= i_alloc_desc.line;
-      s1_master_r    <= i_alloc_desc.master;
-      s1_tag_r       <= i_alloc_desc.tag;
-      s1_nonsecure_r <= i_alloc_desc.prot[NONSECURE_BIT];
+    if (in_valid) begin
+      s1_idx_r       <= in_idx;
+      s1_line_r      <= in_line;
+      s1_master_r    <= in_master;
+      s1_tag_r       <= in_tag;
+      s1_nonsecure_r <= in_nonsecure;
       s1_hit_r       <= hit;
     end
   end
@@ -168,7 +190,7 @@ module clb_check_match
   assign o_fault_write     = s1_wr_r;
   assign o_fault_nonsecure = s1_nonsecure_r;
 
-  assign o_busy            = alloc_valid || s1_valid || chk_rd_valid_r || chk_wr_valid_r;
+  assign o_busy            = in_valid || s1_valid || chk_rd_valid_r || chk_wr_valid_r;
 
   // Descriptor fields the checker does not use
   logic unused_desc;
@@ -191,7 +213,13 @@ module clb_check_match
   result_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_chk_rd_valid && o_chk_wr_valid));
   rd_result_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_rd |-> ##2 (o_chk_rd_valid && (o_chk_rd_idx == $past(i_alloc_rd_idx, 2))));
+    i_alloc_rd && !i_alloc_rd_pend |-> ##2 (o_chk_rd_valid && (o_chk_rd_idx == $past(i_alloc_rd_idx, 2))));
+  pend_result_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pend_chk_valid |-> ##2 (o_chk_rd_valid && (o_chk_rd_idx == $past(i_pend_chk_idx, 2))));
+  pend_alloc_unchecked_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_rd && i_alloc_rd_pend |=> !s1_rd_r);
+  pend_chk_alone_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pend_chk_valid |-> !alloc_valid);
   wr_result_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_wr |-> ##2 (o_chk_wr_valid && (o_chk_wr_idx == $past(i_alloc_wr_idx, 2))));
   rd_result_cause_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -201,7 +229,7 @@ module clb_check_match
   result_known_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_chk_rd_valid || o_chk_wr_valid) |-> !$isunknown({chk_idx_r, o_chk_pass, o_chk_snoop}));
   alloc_known_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({i_alloc_rd, i_alloc_wr}));
+    !$isunknown({i_alloc_rd, i_alloc_wr, i_pend_chk_valid}));
 `endif
 // verilog_format: on
 

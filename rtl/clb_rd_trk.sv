@@ -19,11 +19,27 @@ module clb_rd_trk
   input  logic                 i_alloc_rd,
   input  logic [RD_IDX_W-1:0]  i_alloc_rd_idx,
   input  line_desc_t           i_alloc_desc,
+  input  logic                 i_alloc_pend,
+
+  // Write allocations, which move the hold of a pending read
+  input  logic                 i_alloc_wr,
+  input  logic [WR_IDX_W-1:0]  i_alloc_wr_idx,
 
   // Strong-mode hazard, valid in the allocation cycle
   input  logic                 i_hold_valid,
   input  logic [WR_IDX_W-1:0]  i_hold_idx,
   input  logic [NUM_WR-1:0]    i_done_vec,
+
+  // Pending reads: AWs fully split, check of a read that leaves the pending state
+  input  logic [AW_SEQ_W-1:0]  i_split_seq,
+  input  logic                 i_stop_rd,
+  output logic                 o_pend_chk_valid,
+  output logic [RD_IDX_W-1:0]  o_pend_chk_idx,
+  output logic [LINE_ADDR_W-1:0] o_pend_chk_line,
+  output logic [MASTER_W-1:0]  o_pend_chk_master,
+  output logic [TAG_W-1:0]     o_pend_chk_tag,
+  output logic                 o_pend_chk_nonsecure,
+  output logic                 o_pend_any,
 
   // Check result
   input  logic                 i_chk_valid,
@@ -82,6 +98,8 @@ module clb_rd_trk
   rd_vec_t               err_r;
   rd_vec_t               head_r;
   rd_vec_t               tail_r;
+  rd_vec_t               pend_r;
+  rd_vec_t               chk_due_r;
 
   // Tracker payload
   logic [LINE_ADDR_W-1:0] line_r [NUM_RD];
@@ -90,6 +108,7 @@ module clb_rd_trk
   logic [ID_W-1:0]        id_r [NUM_RD];
   logic [WR_IDX_W-1:0]    hold_idx_r [NUM_RD];
   logic [RD_IDX_W-1:0]    next_r [NUM_RD];
+  logic [AW_SEQ_W-1:0]    stamp_r [NUM_RD];
   rd_vec_t                non_secure_r;
   rd_vec_t                snoop_r;
 
@@ -105,6 +124,9 @@ module clb_rd_trk
   rd_vec_t               pick_vec;
   rd_vec_t               promote_vec;
   rd_vec_t               rfree_vec;
+  rd_vec_t               move_vec;
+  rd_vec_t               exit_vec;
+  rd_vec_t               due_take_vec;
 
   // Free offer
   logic                  offer_valid_r;
@@ -132,6 +154,26 @@ module clb_rd_trk
   // Strong-mode hold release
   logic                  done_any;
   logic [WR_IDX_W-1:0]   done_idx;
+
+  // Write allocation of the last cycle, compared against pending reads
+  logic                  move_valid_r;
+  logic [WR_IDX_W-1:0]   move_idx_r;
+  logic [LINE_ADDR_W-1:0] move_line_r;
+
+  // Pending read check offer
+  logic                  due_load;
+  rd_vec_t               due_pick;
+  logic [LINE_ADDR_W-1:0] due_line;
+  logic [MASTER_W-1:0]   due_master;
+  logic [TAG_W-1:0]      due_tag;
+  logic                  due_nonsecure;
+  logic                  pend_chk_valid_r;
+  logic [RD_IDX_W-1:0]   pend_chk_idx_r;
+  logic [LINE_ADDR_W-1:0] pend_chk_line_r;
+  logic [MASTER_W-1:0]   pend_chk_master_r;
+  logic [TAG_W-1:0]      pend_chk_tag_r;
+  logic                  pend_chk_nonsecure_r;
+  logic                  pend_chk_fire;
 
   // Request pick
   rd_vec_t               req_elig;
@@ -314,6 +356,90 @@ module clb_rd_trk
       hold_clear_vec[i] = hold_r[i] && done_any && (hold_idx_r[i] == done_idx);
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Pending reads
+
+  // Register each write allocation before the compare against every read tracker. A read that
+  // turns pending in the next cycle finds that write in its own CAM lookup instead.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_valid_r <= 1'b0;
+    end else begin
+      move_valid_r <= i_alloc_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_wr) begin
+      move_idx_r  <= i_alloc_wr_idx;
+      move_line_r <= i_alloc_desc.line;
+    end
+  end
+
+  // Writes come from the oldest AW still being split, so a read that is still pending is younger
+  // than the write compared here. The last match is therefore the youngest older write.
+  always_comb begin
+    for (int i = 0; i < NUM_RD; i++) begin
+      move_vec[i] = move_valid_r && pend_r[i] && (line_r[i] == move_line_r);
+    end
+  end
+
+  // Leave the pending state once every AW older than the stamp is fully split
+  always_comb begin
+    for (int i = 0; i < NUM_RD; i++) begin
+      exit_vec[i] = pend_r[i] && !seq_older(i_split_seq, stamp_r[i]);
+    end
+  end
+
+  assign o_pend_any = (pend_r != '0);
+
+  // Offer one check at a time, held while reads are stopped
+  assign pend_chk_fire = pend_chk_valid_r && !i_stop_rd;
+  assign due_load      = !pend_chk_valid_r || pend_chk_fire;
+  assign due_pick      = lowest(chk_due_r);
+  assign due_take_vec  = due_load ? due_pick : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_chk_valid_r <= 1'b0;
+    end else if (due_load) begin
+      pend_chk_valid_r <= (chk_due_r != '0);
+    end
+  end
+
+  // Mux the picked tracker's fields by the one-hot pick
+  always_comb begin
+    due_line      = '0;
+    due_master    = '0;
+    due_tag       = '0;
+    due_nonsecure = 1'b0;
+    for (int i = 0; i < NUM_RD; i++) begin
+      if (due_pick[i]) begin
+        due_line      = due_line | line_r[i];
+        due_master    = due_master | master_r[i];
+        due_tag       = due_tag | tag_r[i];
+        due_nonsecure = due_nonsecure | non_secure_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (due_load) begin
+      pend_chk_idx_r       <= encode(due_pick);
+      pend_chk_line_r      <= due_line;
+      pend_chk_master_r    <= due_master;
+      pend_chk_tag_r       <= due_tag;
+      pend_chk_nonsecure_r <= due_nonsecure;
+    end
+  end
+
+  assign o_pend_chk_valid     = pend_chk_fire && i_rst_n;
+  assign o_pend_chk_idx       = pend_chk_idx_r;
+  assign o_pend_chk_line      = pend_chk_line_r;
+  assign o_pend_chk_master    = pend_chk_master_r;
+  assign o_pend_chk_tag       = pend_chk_tag_r;
+  assign o_pend_chk_nonsecure = pend_chk_nonsecure_r;
 
   // ---------------------------------------------------------------------------------------------
   // Request pick
@@ -571,6 +697,8 @@ module clb_rd_trk
       err_r      <= '0;
       head_r     <= '0;
       tail_r     <= '0;
+      pend_r     <= '0;
+      chk_due_r  <= '0;
     end else begin
       for (int i = 0; i < NUM_RD; i++) begin
         if (rfree_vec[i]) begin
@@ -586,6 +714,8 @@ module clb_rd_trk
           err_r[i]      <= 1'b0;
           head_r[i]     <= 1'b0;
           tail_r[i]     <= 1'b0;
+          pend_r[i]     <= 1'b0;
+          chk_due_r[i]  <= 1'b0;
         end else if (alloc_vec[i]) begin
           busy_r[i]     <= 1'b1;
           chk_r[i]      <= 1'b0;
@@ -599,6 +729,8 @@ module clb_rd_trk
           err_r[i]      <= 1'b0;
           head_r[i]     <= new_head;
           tail_r[i]     <= 1'b1;
+          pend_r[i]     <= i_alloc_pend;
+          chk_due_r[i]  <= 1'b0;
         end else begin
           // Check result; a failing read is complete at once
           if (chk_vec[i]) begin
@@ -610,8 +742,21 @@ module clb_rd_trk
             end
           end
 
+          // A move in the cycle of a done broadcast names the newer write
           if (hold_clear_vec[i]) begin
             hold_r[i] <= 1'b0;
+          end
+          if (move_vec[i]) begin
+            hold_r[i] <= 1'b1;
+          end
+
+          // Pending state and its deferred check
+          if (exit_vec[i]) begin
+            pend_r[i]    <= 1'b0;
+            chk_due_r[i] <= 1'b1;
+          end
+          if (due_take_vec[i]) begin
+            chk_due_r[i] <= 1'b0;
           end
 
           // Request and retry
@@ -659,6 +804,9 @@ module clb_rd_trk
         id_r[i]         <= i_alloc_desc.id;
         non_secure_r[i] <= i_alloc_desc.prot[1];
         hold_idx_r[i]   <= i_hold_idx;
+        stamp_r[i]      <= i_alloc_desc.aw_seq;
+      end else if (move_vec[i]) begin
+        hold_idx_r[i] <= move_idx_r;
       end
       if (chk_vec[i]) begin
         snoop_r[i] <= i_chk_snoop;
@@ -693,6 +841,33 @@ module clb_rd_trk
       picked_r <= '0;
     end else begin
       picked_r <= (picked_r | pick_vec) & ~rfree_vec;
+    end
+  end
+
+  // Write trackers from allocation to done, for the hold checks
+  logic [NUM_WR-1:0]     wr_live_r;
+  logic [AW_SEQ_W-1:0]   move_seq_r;
+  rd_vec_t               hold_dead;
+  rd_vec_t               move_not_older;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_live_r <= '0;
+    end else begin
+      wr_live_r <= (wr_live_r & ~i_done_vec) | (i_alloc_wr ? (NUM_WR'(1) << i_alloc_wr_idx) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_wr) begin
+      move_seq_r <= i_alloc_desc.aw_seq;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_RD; i++) begin
+      hold_dead[i]      = hold_r[i] && !wr_live_r[hold_idx_r[i]];
+      move_not_older[i] = move_vec[i] && !seq_older(move_seq_r, stamp_r[i]);
     end
   end
 
@@ -736,7 +911,35 @@ module clb_rd_trk
     (retry_count[retry_rsel_r] == retry_count[!retry_rsel_r] + 1'b1));
   state_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((chk_r | hold_r | sent_r | complete_r | head_r | tail_r) & ~busy_r) == '0);
+    ((chk_r | hold_r | sent_r | complete_r | head_r | tail_r | pend_r | chk_due_r) & ~busy_r) == '0);
+  pend_unchecked_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((pend_r | chk_due_r) & (chk_r | sent_r)) == '0);
+  pend_due_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r & chk_due_r) == '0);
+  pend_no_req_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid |-> !pend_r[sel_idx] && !chk_due_r[sel_idx] && !(pend_chk_valid_r && (pend_chk_idx_r == sel_idx)));
+  pend_no_result_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chk_valid |-> !pend_r[i_chk_idx] && !chk_due_r[i_chk_idx] && !(pend_chk_valid_r && (pend_chk_idx_r == i_chk_idx)));
+  pend_chk_offer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_chk_valid_r |-> busy_r[pend_chk_idx_r] && !pend_r[pend_chk_idx_r] && !chk_due_r[pend_chk_idx_r] && !chk_r[pend_chk_idx_r]);
+  pend_chk_hold_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pend_chk_valid_r && !pend_chk_fire) |=> (pend_chk_valid_r && $stable(
+    pend_chk_idx_r
+  )));
+  pend_chk_stop_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_rd |-> !o_pend_chk_valid);
+  pend_alloc_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc_rd && i_alloc_pend) |-> !i_alloc_wr);
+  hold_live_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_dead == '0);
+  move_older_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_not_older == '0);
+  move_not_done_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_valid_r |-> !i_done_vec[move_idx_r]);
   head_unpicked_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & picked_r) == '0);
   tail_unpicked_a :
