@@ -13,6 +13,7 @@ rtl/clb_check_commit.sv
 rtl/clb_check.sv
 rtl/clb_hazard.sv
 rtl/clb_rd_rob.sv
+rtl/clb_rd_receive.sv
 rtl/clb_rd_trk.sv
 rtl/clb_wr_age.sv
 rtl/clb_wr_rr.sv

@@ -80,9 +80,6 @@ module clb_rd_trk
   output logic                 o_unexpected
 );
 
-  localparam int RETRY_DEPTH = (NUM_RD + 1) / 2;
-  localparam int RETRY_CNT_W = $clog2(RETRY_DEPTH + 1);
-
   typedef logic [NUM_RD-1:0] rd_vec_t;
 
   // Tracker state
@@ -194,33 +191,10 @@ module clb_rd_trk
   logic                  sel_snoop;
   logic                  req_fire;
 
-  // Retry queue, two banks written alternately so that two retries can enter in one cycle
-  logic [RSP_LANES-1:0]  retry_ok;
-  logic [RSP_LANES-1:0]  retry_bad;
-  logic                  retry_wsel_r;
-  logic                  retry_rsel_r;
-  logic [1:0]            retry_push;
-  logic [RD_IDX_W-1:0]   retry_push_idx [2];
-  logic [1:0]            retry_pop;
-  logic [RD_IDX_W-1:0]   retry_head [2];
-  logic [1:0]            retry_empty;
-  logic [1:0]            retry_full;
-  logic [RETRY_CNT_W-1:0] retry_count [2];
+  // Retries and read data
+  rd_vec_t               waiting_data;
   logic [RD_IDX_W-1:0]   resend_idx;
   logic                  resend_pending;
-
-  // Read data
-  logic [RD_IDX_W-1:0]   flit_idx;
-  logic                  flit_in_range;
-  logic                  flit_good;
-  logic                  flit_fire;
-  rd_vec_t               waiting_data;
-  logic                  flit_ready;
-  logic                  pkt_open;
-  logic [RD_IDX_W-1:0]   pkt_idx;
-  logic                  pkt_final;
-  logic                  written;
-  logic [RD_IDX_W-1:0]   written_idx;
   logic                  written_err;
 
   // Return pick
@@ -234,8 +208,6 @@ module clb_rd_trk
   logic                  ret_is_tail;
   logic                  ret_fail;
   logic                  ret_err;
-
-  logic                  unexpected_r;
 
   // Lowest set bit of a vector
   function automatic rd_vec_t lowest(input rd_vec_t vec);
@@ -452,9 +424,7 @@ module clb_rd_trk
   assign req_any  = (req_elig != '0);
   assign bypass   = i_chk_valid && i_chk_pass && !bit_of(hold_r, i_chk_idx);
 
-  assign resend_idx     = retry_rsel_r ? retry_head[1] : retry_head[0];
-  assign resend_pending = retry_rsel_r ? !retry_empty[1] : !retry_empty[0];
-  assign resend_ready   = resend_pending && i_credit_avail;
+  assign resend_ready = resend_pending && i_credit_avail;
 
   // Keep an offered request until it is taken, so the payload stays stable
   always_comb begin
@@ -534,113 +504,42 @@ module clb_rd_trk
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Retries
+  // Retries and read data
 
   assign waiting_data = busy_r & sent_r & ~retried_r & ~rx_done_r;
 
-  // A retry is expected only for a first request that has no data yet
-  always_comb begin
-    for (int l = 0; l < RSP_LANES; l++) begin
-      retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) && bit_of(waiting_data, i_retry_idx[l]) &&
-        !bit_of(resent_r, i_retry_idx[l]) && !(pkt_open && (pkt_idx == i_retry_idx[l]));
-    end
-    if (retry_ok[0] && (i_retry_idx[1] == i_retry_idx[0])) begin
-      retry_ok[1] = 1'b0;
-    end
-    retry_bad = i_retry_valid & ~retry_ok;
-  end
-
-  assign retry_vec = decode(retry_ok[0], i_retry_idx[0]) | decode(retry_ok[1], i_retry_idx[1]);
-
-  // Spread the retries of one cycle over both banks in arrival order
-  always_comb begin
-    retry_push        = '0;
-    retry_push_idx[0] = i_retry_idx[0];
-    retry_push_idx[1] = i_retry_idx[0];
-    if (retry_ok[0] && retry_ok[1]) begin
-      retry_push                    = 2'b11;
-      retry_push_idx[retry_wsel_r]  = i_retry_idx[0];
-      retry_push_idx[!retry_wsel_r] = i_retry_idx[1];
-    end else if (retry_ok != '0) begin
-      retry_push[retry_wsel_r]     = 1'b1;
-      retry_push_idx[retry_wsel_r] = retry_ok[0] ? i_retry_idx[0] : i_retry_idx[1];
-    end
-  end
-
-  assign retry_pop[0] = req_fire && sel_resend && !retry_rsel_r;
-  assign retry_pop[1] = req_fire && sel_resend && retry_rsel_r;
-
-  for (genvar q = 0; q < 2; q++) begin : g_retry_queue
-    clb_fifo #(
-      .WIDTH(RD_IDX_W),
-      .DEPTH(RETRY_DEPTH)
-    ) u_retry_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (retry_push[q]),
-      .i_data (retry_push_idx[q]),
-      .o_full (retry_full[q]),
-      .i_pop  (retry_pop[q]),
-      .o_data (retry_head[q]),
-      .o_empty(retry_empty[q]),
-      .o_count(retry_count[q])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retry_wsel_r <= 1'b0;
-      retry_rsel_r <= 1'b0;
-    end else begin
-      if (retry_ok[0] != retry_ok[1]) begin
-        retry_wsel_r <= !retry_wsel_r;
-      end
-      if (retry_pop != '0) begin
-        retry_rsel_r <= !retry_rsel_r;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Read data
-
-  assign flit_idx      = i_rxdat.txn_id[RD_IDX_W-1:0];
-  assign flit_in_range = (i_rxdat.txn_id[TXN_ID_W-1:RD_IDX_W] == '0) && (32'(flit_idx) < NUM_RD);
-  assign flit_good     = flit_in_range &&
-                         (pkt_open ? (flit_idx == pkt_idx) : bit_of(waiting_data, flit_idx));
-  assign flit_fire     = i_rxdat_valid && o_rxdat_ready;
-  assign o_rxdat_ready = flit_ready && i_rst_n;
-  assign rx_done_vec   = decode(flit_fire && flit_good && pkt_final, flit_idx);
-  assign written_vec   = decode(written, written_idx);
-
-  clb_rd_rob #(
+  clb_rd_receive #(
     .DATA_W(DATA_W),
     .NUM_RD(NUM_RD)
-  ) u_rob (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .o_flit_ready      (flit_ready),
-    .i_flit_valid      (flit_fire && flit_good),
-    .i_flit_idx        (flit_idx),
-    .i_flit_beat       (i_rxdat.beat),
-    .i_flit_err        (i_rxdat.err),
-    .i_flit_data       (i_rxdat_data),
-    .o_pkt_open        (pkt_open),
-    .o_pkt_idx         (pkt_idx),
-    .o_pkt_final       (pkt_final),
-    .o_line_written    (written),
-    .o_line_written_idx(written_idx),
-    .o_line_written_err(written_err),
-    .o_ret_space       (ret_space),
-    .i_ret_valid       (ret_any),
-    .i_ret_idx         (ret_idx),
-    .i_ret_fail        (ret_fail),
-    .i_ret_err         (ret_err),
-    .o_rline_valid     (o_rline_valid),
-    .i_rline_ready     (i_rline_ready),
-    .o_rline_idx       (o_rline_idx),
-    .o_rline_data      (o_rline_data),
-    .o_rline_err       (o_rline_err)
+  ) u_receive (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_waiting_data(waiting_data),
+    .i_resent      (resent_r),
+    .i_retry_valid (i_retry_valid),
+    .i_retry_idx   (i_retry_idx),
+    .o_retry_vec   (retry_vec),
+    .o_resend_valid(resend_pending),
+    .o_resend_idx  (resend_idx),
+    .i_resend_take (req_fire && sel_resend),
+    .i_rxdat_valid (i_rxdat_valid),
+    .o_rxdat_ready (o_rxdat_ready),
+    .i_rxdat       (i_rxdat),
+    .i_rxdat_data  (i_rxdat_data),
+    .o_rx_done_vec (rx_done_vec),
+    .o_written_vec (written_vec),
+    .o_written_err (written_err),
+    .o_ret_space   (ret_space),
+    .i_ret_valid   (ret_any),
+    .i_ret_idx     (ret_idx),
+    .i_ret_fail    (ret_fail),
+    .i_ret_err     (ret_err),
+    .o_rline_valid (o_rline_valid),
+    .i_rline_ready (i_rline_ready),
+    .o_rline_idx   (o_rline_idx),
+    .o_rline_data  (o_rline_data),
+    .o_rline_err   (o_rline_err),
+    .o_unexpected  (o_unexpected)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -822,16 +721,6 @@ module clb_rd_trk
 
   assign o_unaccepted = ((busy_r & chk_r & pass_r & ~rx_done_r) != '0);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unexpected_r <= 1'b0;
-    end else begin
-      unexpected_r <= (flit_fire && !flit_good) || (retry_bad != '0);
-    end
-  end
-
-  assign o_unexpected = unexpected_r;
-
 `ifndef SYNTHESIS
   rd_vec_t picked_r;
 
@@ -903,12 +792,6 @@ module clb_rd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> retried_r[sel_idx]);
   resend_credit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend && !lock_r) |-> i_credit_avail);
-  retry_balance_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry_full & retry_push & ~retry_pop) == '0);
-  retry_spread_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (retry_count[0] == retry_count[1]) ||
-    (retry_count[retry_rsel_r] == retry_count[!retry_rsel_r] + 1'b1));
   state_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((chk_r | hold_r | sent_r | complete_r | head_r | tail_r | pend_r | chk_due_r) & ~busy_r) == '0);
@@ -944,8 +827,6 @@ module clb_rd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & picked_r) == '0);
   tail_unpicked_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & picked_r) == '0);
-  rxdat_last_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flit_fire && flit_good) |-> (i_rxdat.last == pkt_final));
 `endif
 
 endmodule
