@@ -25,8 +25,8 @@ First review
        the same way.
      - serious
      - Trackers are taken at split and the CAM insert and lookup happen in the allocation cycle. A
-       strong-mode read is held while its line lies in the range of an older AW that is not fully
-       split (see S1).
+       strong-mode read whose line lies in the range of an older AW that is not fully split is
+       pending until that AW is split, and later writes to its line move its hold (see S1).
      - ``test_r1``
    * - R2
      - A read looks up tracker 7, which sends its CompAck while the read waits for a read tracker. The
@@ -139,7 +139,8 @@ Second review
        port.
      - serious
      - A commit stops reads only after every split write has its data. A strong-mode read is compared
-       with the line ranges of older unsplit AWs and is held only when it overlaps one.
+       with the line ranges of older unsplit AWs. One that overlaps takes a read tracker as a pending
+       read, so it holds back no later read, and a commit does not wait for it.
      - ``test_copy_engine`` (plain, with a COMMIT, and in strong mode with every write tracker busy)
    * - S2
      - The CAM keeps only a youngest flag, so a read looked up late either waits for a younger write

@@ -236,6 +236,28 @@ that includes that write and every older write of the port. The read waits until
 A read that overlaps no line of an older write is not held, even when older writes are still waiting
 for trackers or for W data, so a master may make its W data depend on such a read.
 
+A held read takes a read tracker when it is split and waits there, so it does not hold back the reads
+that arrive after it. Only the R data of its own ID waits for it, as AXI ordering requires. This is
+also true when the older write is part of a burst that is not yet fully split into lines, because the
+burst waits for write trackers or for its W data. Such a read is pending:
+
+- It sends no request on the link, and it is not checked against the region table.
+- It leaves the pending state when every AW accepted before it has been fully split. It is then
+  checked, so a failing pending read is recorded in the fault registers only at that point.
+- It then waits until the youngest older write to its line is done, and sends its request.
+
+Each held read keeps a read tracker until its write is done, and there are NUM_RD read trackers. In
+strong mode a master must therefore not make its W data depend on either of these reads:
+
+- a read that reaches the port behind more held reads than there are free read trackers
+- a read on the same AXI ID as a held read, because its R data returns after that of the held read
+
+The pending state can be seen at the ports. A read of a line in a burst that is not fully split, with
+its W data held back, sends no request on TXREQ, while a later read of another line and ID returns
+its data. The pending read's request follows the CompAck of the youngest older write to its line. A
+commit started while the read is pending ends without it, and a failing pending read sets
+FAULT_STATUS.VALID only after the burst is fully split.
+
 A write line sends its request only after all of its W beats have arrived. A write whose W data
 waits for a read (a read-modify-write master) therefore holds no line at the home and cannot block
 that read, whichever of the two is older.
@@ -267,8 +289,9 @@ Mode changes
 The ordering mode changes only at a commit (see Registers). A commit that changes the mode waits until
 no write line is in flight, so a chain never mixes modes. A burst cut by the commit continues under the
 new mode with its error status kept. Every line, read or write, follows the mode that is active when
-it is split, like the region table. A read accepted in strong mode behind a write whose lines are not
-yet split, and split itself after a commit to weak mode, is therefore not ordered against that write.
+it is split. A read accepted in strong mode but split after a commit to weak mode is therefore not
+ordered against older writes. A read that is pending when the commit starts was split in strong mode,
+so it stays ordered against every older write to its line.
 
 Coherent link
 -------------
@@ -500,6 +523,7 @@ then runs as follows:
 1. Write lines stop being split at once. Read lines continue under the old table until every write
    line already split has all its W data, so a master may make W data depend on a later read.
 2. Read lines then stop too, and every line already split finishes its check under the old table.
+   A pending read (see Reads against writes) is not checked here, and the commit does not wait for it.
 3. The commit waits until every line that passed has been accepted by the home (a WriteGrant or its
    read data, not a Retry) or has failed. When the commit changes the ordering mode, it also waits
    until no write line is in flight.
@@ -511,8 +535,10 @@ A second write of 1 to COMMIT while busy has no effect. The wait depends only on
 and on the home, so it ends.
 
 Every line is checked against exactly one table. A line split before COMMIT is written uses the old
-table, and a line of a burst accepted after COMMIT reads 0 again uses the new one. At zero load the
-first line of a burst is split 2 cycles after its AR or AW handshake.
+table, and a line of a burst accepted after COMMIT reads 0 again uses the new one. A pending read is
+checked after it leaves the pending state, under the table that is active then. While a commit has
+stopped read lines, that check waits for the new table. At zero load the first line of a burst is
+split 2 cycles after its AR or AW handshake.
 
 Fault record and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
