@@ -98,6 +98,10 @@ slack moves by tens of picoseconds from one RTL change to the next. No layout ha
   arrive over four cycles.
 - Line and branch coverage, the formal proofs and the layout (`make pnr`, equivalence of the routed
   netlist, gate-level simulation) are not built yet.
+- In strong mode a read held on an older write keeps its read tracker until that write is done. A
+  master whose W data depends on a read that reaches the port behind more held reads than there are
+  free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
+  states this as a rule for the masters.
 - The reference model ties link transactions to AXI reads by line address, so random tests keep two
   outstanding reads of one line on different IDs apart.
 - A home that breaks the rule that the flits of one read are not interleaved with another read's
