@@ -242,8 +242,9 @@ also true when the older write is part of a burst that is not yet fully split in
 burst waits for write trackers or for its W data. Such a read is pending:
 
 - It sends no request on the link, and it is not checked against the region table.
-- It leaves the pending state when every AW accepted before it has been fully split. It is then
-  checked, so a failing pending read is recorded in the fault registers only at that point.
+- It leaves the pending state when every AW accepted before it whose burst covers its line has been
+  fully split. It is then checked, so a failing pending read is recorded in the fault registers only
+  at that point.
 - It then waits until the youngest older write to its line is done, and sends its request.
 
 Each held read keeps a read tracker until its write is done, and there are NUM_RD read trackers. In

@@ -52,6 +52,7 @@ module clb_axi_req
   output logic [WR_IDX_W-1:0] o_alloc_wr_idx,
   output line_desc_t          o_alloc_desc,
   output logic                o_alloc_rd_pend,
+  output logic [AW_SEQ_W-1:0] o_alloc_exit_seq,
 
   // Pending reads: AWs fully split, a check that takes the bus, any read still pending
   output logic [AW_SEQ_W-1:0] o_split_seq,
@@ -154,8 +155,10 @@ module clb_axi_req
   line_desc_t             wr_line;
 
   // Strong-mode pending read
-  logic [PENDING_AW-1:0]  pend_hit;
-  logic                   rd_pend;
+  logic [PENDING_AW-1:0]    pend_hit;
+  logic                     rd_pend;
+  logic [PENDING_IDX_W-1:0] pend_last_pos;
+  logic [AW_SEQ_W-1:0]      exit_seq;
 
   // Allocation choice
   logic                   rd_cand;
@@ -405,6 +408,22 @@ module clb_axi_req
 
   assign rd_pend = i_strong && (|pend_hit);
 
+  // Find the youngest overlapping AW by its place after the oldest one still being split
+  always_comb begin
+    pend_last_pos = '0;
+    for (int i = 0; i < PENDING_AW; i++) begin
+      logic [PENDING_IDX_W-1:0] pos;
+      pos = PENDING_IDX_W'(i) - split_count_r[PENDING_IDX_W-1:0];
+      if (pend_hit[i] && (pos >= pend_last_pos)) begin
+        pend_last_pos = pos;
+      end
+    end
+  end
+
+  // Release the read once that AW is split, not every older one. An older AW that misses the
+  // line may have W data that waits for this very read.
+  assign exit_seq = split_count_r + AW_SEQ_W'(pend_last_pos) + AW_SEQ_W'(1);
+
   // Alternate reads and writes on the allocation bus, and leave it to a pending read's check
   assign rd_cand = rd_line_valid && i_rd_free_valid && !i_stop_rd && !i_pend_chk;
   assign wr_cand = wr_line_valid && i_wr_free_valid && !i_stop_wr && !i_pend_chk;
@@ -427,8 +446,18 @@ module clb_axi_req
   assign o_alloc_wr_idx = i_wr_free_idx;
   assign o_alloc_desc   = sel_rd ? rd_line : wr_line;
   assign o_alloc_rd_pend = rd_pend;
+  assign o_alloc_exit_seq = exit_seq;
 
 `ifndef SYNTHESIS
+  logic [PENDING_AW-1:0] pend_older;
+
+  // Slots older than the exit number of the read in the splitter
+  always_comb begin
+    for (int i = 0; i < PENDING_AW; i++) begin
+      pend_older[i] = seq_older(pend_seq_r[i], exit_seq);
+    end
+  end
+
   // verilog_format: off
   // Ready low through reset
   reset_ready_a : assert property (@(posedge i_clk)
@@ -461,7 +490,12 @@ module clb_axi_req
 
   // Pending only in strong mode, and only beside an older AW still being split
   alloc_pend_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_rd && o_alloc_rd_pend |-> i_strong && seq_older(split_count_r, rd_line.aw_seq));
+    o_alloc_rd && o_alloc_rd_pend |-> i_strong && seq_older(split_count_r, exit_seq)
+      && !seq_older(rd_line.aw_seq, exit_seq));
+
+  // The exit waits for every overlapping AW
+  pend_exit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_alloc_rd && o_alloc_rd_pend |-> (pend_hit & ~pend_older) == '0);
 
   // The split count follows the oldest AW with lines left
   split_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,6 +20,7 @@ module clb_rd_trk
   input  logic [RD_IDX_W-1:0]  i_alloc_rd_idx,
   input  line_desc_t           i_alloc_desc,
   input  logic                 i_alloc_pend,
+  input  logic [AW_SEQ_W-1:0]  i_alloc_exit_seq,
 
   // Write allocations, which move the hold of a pending read
   input  logic                 i_alloc_wr,
@@ -105,7 +106,7 @@ module clb_rd_trk
   logic [ID_W-1:0]        id_r [NUM_RD];
   logic [WR_IDX_W-1:0]    hold_idx_r [NUM_RD];
   logic [RD_IDX_W-1:0]    next_r [NUM_RD];
-  logic [AW_SEQ_W-1:0]    stamp_r [NUM_RD];
+  logic [AW_SEQ_W-1:0]    exit_seq_r [NUM_RD];
   rd_vec_t                non_secure_r;
   rd_vec_t                snoop_r;
 
@@ -357,10 +358,10 @@ module clb_rd_trk
     end
   end
 
-  // Leave the pending state once every AW older than the stamp is fully split
+  // Leave the pending state once every older AW that covers the line is fully split
   always_comb begin
     for (int i = 0; i < NUM_RD; i++) begin
-      exit_vec[i] = pend_r[i] && !seq_older(i_split_seq, stamp_r[i]);
+      exit_vec[i] = pend_r[i] && !seq_older(i_split_seq, exit_seq_r[i]);
     end
   end
 
@@ -703,7 +704,7 @@ module clb_rd_trk
         id_r[i]         <= i_alloc_desc.id;
         non_secure_r[i] <= i_alloc_desc.prot[1];
         hold_idx_r[i]   <= i_hold_idx;
-        stamp_r[i]      <= i_alloc_desc.aw_seq;
+        exit_seq_r[i]   <= i_alloc_exit_seq;
       end else if (move_vec[i]) begin
         hold_idx_r[i] <= move_idx_r;
       end
@@ -756,7 +757,7 @@ module clb_rd_trk
   always_comb begin
     for (int i = 0; i < NUM_RD; i++) begin
       hold_dead[i]      = hold_r[i] && !wr_live_r[hold_idx_r[i]];
-      move_not_older[i] = move_vec[i] && !seq_older(move_seq_r, stamp_r[i]);
+      move_not_older[i] = move_vec[i] && !seq_older(move_seq_r, exit_seq_r[i]);
     end
   end
 
