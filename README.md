@@ -78,8 +78,8 @@ models. Neither is part of CI. The tools behind each target are listed in `tools
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
 | Ordered write bandwidth | 90% of peak | 90.4% (large), 90.9% (small) | one ID, strong mode, grant latency 40 to 100, 5% retried (`perf_write_bw`) | `make test` |
 | Full duplex, large build | none | reads 96.1%, writes 94.2% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +133.6 ps by the layout estimate, +169.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 195,233, of which 41,555 registers | area 37,214.7 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +28.9 ps by the layout estimate, -24.1 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 205,718, of which 42,625 registers | area 38,883.3 um2 | `make synth` |
 
 `make model` runs eight protocol model checks, and all eight give their expected result: the message
 model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
