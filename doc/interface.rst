@@ -245,7 +245,8 @@ burst waits for write trackers or for its W data. Such a read is pending:
 - It leaves the pending state when every AW accepted before it whose burst covers its line has been
   fully split. It is then checked, so a failing pending read is recorded in the fault registers only
   at that point.
-- It then waits until the youngest older write to its line is done, and sends its request.
+- It then waits until the youngest older write to its line, if there is one, is done, and sends its
+  request.
 
 Each held read keeps a read tracker until its write is done, and there are NUM_RD read trackers. In
 strong mode a master must therefore not make its W data depend on either of these reads:
