@@ -194,6 +194,29 @@ module clb_tb
     .i_rxdat_lcrd  (rxdat_lcrd)
   );
 
+  // Write tracker occupancy, reported by the performance tests
+  clb_wr_occupancy #(
+    .NUM_WR (NUM_WR)
+  ) u_wr_occ (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_valid      (u_dut.u_wr_trk.valid_r),
+    .i_checked    (u_dut.u_wr_trk.checked_r),
+    .i_pass       (u_dut.u_wr_trk.pass_r),
+    .i_data       (u_dut.u_wr_trk.data_r),
+    .i_elder_sent (u_dut.u_wr_trk.elder_sent_r),
+    .i_hold       (u_dut.u_wr_trk.hold_r),
+    .i_sent       (u_dut.u_wr_trk.sent_r),
+    .i_retried    (u_dut.u_wr_trk.retried_r),
+    .i_granted    (u_dut.u_wr_trk.granted_r),
+    .i_comp       (u_dut.u_wr_trk.comp_r),
+    .i_elder_done (u_dut.u_wr_trk.elder_done_r),
+    .i_done       (u_dut.u_wr_trk.o_done_vec),
+    .i_dbid       (u_dut.u_wr_trk.dbid_r),
+    .i_txdat_valid(txdat_valid),
+    .i_txdat      (txdat)
+  );
+
   clb_axi_master #(
     .DATA_W (DATA_W)
   ) u_axi (

@@ -566,6 +566,8 @@
     longint beats;
     longint cycles;
     int bursts;
+    int window;
+    if (!$value$plusargs("PERF_BEATS=%d", window)) window = 6000;
     u_home.set_trackers(256);
     u_home.set_grant_latency(40, 100);
     u_home.set_comp_latency(1, 4);
@@ -574,8 +576,9 @@
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
     link_commit(1'b1);
-    bursts = 10000 / 16;
-    $display("[%0d] perf: %0d aligned full-line INCR16 writes on one id, strong mode", cycle, bursts);
+    bursts = (window + 4000) / 16;
+    $display("[%0d] perf: %0d aligned full-line INCR16 writes on one id, strong mode, %0d beats measured", cycle,
+             bursts, window);
     for (int n = 0; n < bursts; n++) begin
       bit [DATA_W-1:0] data[$];
       bit [STRB_W-1:0] strb[$];
@@ -585,7 +588,11 @@
       end
       axi_write(8'h01, LINK_BASE + 40'(n) * 40'(16 * DATA_W / 8), 15, LINK_SIZE, 1, 3'b000, 6'd0, data, strb);
     end
-    link_measure(1'b1, 2000, 6000, ratio, beats, cycles);
+    while (link_w_beats < 2000) @(posedge clk);
+    u_wr_occ.start();
+    link_measure(1'b1, 2000, window, ratio, beats, cycles);
+    u_wr_occ.stop();
+    u_wr_occ.report();
     link_report_target("ordered write bandwidth", ratio, beats, cycles, 0.90,
                        "one id, strong mode, full lines, grant 40-100, Comp 1-4, 5% retried, Retry 4-12, CreditGrant 8-24, link credits 15");
     wait_idle();
