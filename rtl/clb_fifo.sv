@@ -57,7 +57,14 @@ module clb_fifo #(
     end
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
+  // Read through a decoded pointer, so no index can pass the end of a non-power-of-two array
+  always_comb begin
+    o_data = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      o_data = o_data | (mem_r[i] & {WIDTH{rd_ptr_r == PTR_W'(i)}});
+    end
+  end
+
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == CNT_W'(DEPTH));
   assign o_count = count_r;
@@ -67,6 +74,8 @@ module clb_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push && o_full && !i_pop));
   no_underflow_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_pop && o_empty));
+  ptr_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'(rd_ptr_r) < DEPTH) && (32'(wr_ptr_r) < DEPTH));
 `endif
 
 endmodule
