@@ -75,7 +75,8 @@ module clb_wr_trk
 
   localparam int PICK_NEW = 0;
   localparam int PICK_RESEND = 1;
-  localparam int NUM_PICK = 2;
+  localparam int PICK_DSEND = 2;
+  localparam int NUM_PICK = 3;
 
   // Entry control state
   logic [NUM_WR-1:0] valid_r;
@@ -186,10 +187,11 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      elder_sent_now;
 
   // Data send
-  logic [NUM_WR-1:0]      dsend_grant;
-  logic                   unused_dsend_held;
-  line_desc_t             unused_desc;
+  logic                   dsend_held_r;
+  logic [WR_IDX_W-1:0]    dsend_held_idx_r;
+  logic [NUM_WR-1:0]      dsend_vec;
   logic [NUM_WR-1:0]      dsend_take_vec;
+  line_desc_t             unused_desc;
 
   // OR-encode a vector that is one-hot or zero
   function automatic logic [WR_IDX_W-1:0] encode(input logic [NUM_WR-1:0] vec);
@@ -252,6 +254,7 @@ module clb_wr_trk
     pick_req              = '0;
     pick_req[PICK_NEW]    = new_elig;
     pick_req[PICK_RESEND] = resend_cand;
+    pick_req[PICK_DSEND]  = dsend_r;
   end
 
   clb_wr_age #(
@@ -438,29 +441,33 @@ module clb_wr_trk
     end
   end
 
-  // Data send commands wait per tracker
-  clb_wr_rr #(
-    .NUM(NUM_WR)
-  ) u_dsend_rr (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_req   (dsend_r),
-    .i_enable(1'b1),
-    .o_valid (o_dsend_valid),
-    .i_ready (i_dsend_ready),
-    .o_grant (dsend_grant),
-    .o_idx   (o_dsend_idx),
-    .o_held  (unused_dsend_held)
-  );
+  // Send the data of the oldest granted line first. CompAcks leave in age order, so a younger
+  // line's data only delays the acknowledge that the whole chain waits on.
+  assign dsend_vec     = dsend_held_r ? decode(1'b1, dsend_held_idx_r) : pick_oldest[PICK_DSEND];
+  assign o_dsend_valid = i_rst_n && (dsend_held_r || (|dsend_r));
+  assign o_dsend_idx   = encode(dsend_vec);
 
   always_comb begin
     o_dsend_dbid = '0;
     for (int i = 0; i < NUM_WR; i++) begin
-      o_dsend_dbid = o_dsend_dbid | (dbid_r[i] & {DBID_W{dsend_grant[i]}});
+      o_dsend_dbid = o_dsend_dbid | (dbid_r[i] & {DBID_W{dsend_vec[i]}});
     end
   end
 
-  assign dsend_take_vec = dsend_grant & {NUM_WR{o_dsend_valid && i_dsend_ready}};
+  assign dsend_take_vec = dsend_vec & {NUM_WR{o_dsend_valid && i_dsend_ready}};
+
+  // Keep an offer that is not taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dsend_held_r     <= 1'b0;
+      dsend_held_idx_r <= '0;
+    end else begin
+      dsend_held_r <= o_dsend_valid && !i_dsend_ready;
+      if (o_dsend_valid) begin
+        dsend_held_idx_r <= o_dsend_idx;
+      end
+    end
+  end
 
   // Entry control state
   always_ff @(posedge i_clk) begin
@@ -581,7 +588,9 @@ module clb_wr_trk
   end
 
   // Offer the lowest free index, skipping the current offer when it is taken. Both picks come
-  // from registered state, so the late allocation strobe only steers the final mux.
+  // from registered state, so the late allocation strobe only steers the final mux. With no
+  // other tracker free, the line done this cycle is offered next, one cycle before its valid
+  // bit would show it free.
   assign free_cand   = ~valid_r;
   assign free_other  = ~valid_r & ~decode(1'b1, free_idx_r);
   assign free_first  = free_cand & (~free_cand + 1'b1);
@@ -591,12 +600,15 @@ module clb_wr_trk
     if (!i_rst_n) begin
       free_valid_r <= 1'b0;
       free_idx_r   <= '0;
-    end else if (i_alloc_wr) begin
-      free_valid_r <= |free_other;
+    end else if (i_alloc_wr && (|free_other)) begin
+      free_valid_r <= 1'b1;
       free_idx_r   <= encode(other_first);
-    end else begin
-      free_valid_r <= |free_cand;
+    end else if (!i_alloc_wr && (|free_cand)) begin
+      free_valid_r <= 1'b1;
       free_idx_r   <= encode(free_first);
+    end else begin
+      free_valid_r <= done_valid;
+      free_idx_r   <= done_idx;
     end
   end
 
@@ -652,6 +664,8 @@ module clb_wr_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & elder_done_r & ~elder_sent_r) == '0);
   geq_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_geq_vec & (geq_r | ~valid_r)) == '0);
+  dsend_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dsend_held_r |-> dsend_r[dsend_held_idx_r]);
   dsend_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_dsend_valid && !i_dsend_ready) |=> (o_dsend_valid && $stable(
