@@ -17,6 +17,7 @@ rtl/clb_rd_trk.sv
 rtl/clb_wr_age.sv
 rtl/clb_wr_rr.sv
 rtl/clb_wr_ack.sv
+rtl/clb_wr_rsp.sv
 rtl/clb_wr_trk.sv
 rtl/clb_link_lcrd.sv
 rtl/clb_link_return.sv

@@ -160,17 +160,11 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      resend_take_vec;
 
   // Responses
-  logic [RSP_LANES-1:0][NUM_WR-1:0] lane_vec;
-  logic [RSP_LANES-1:0][WR_IDX_W-1:0] lane_idx;
-  logic [RSP_LANES-1:0]   lane_in_range;
-  logic [RSP_LANES-1:0]   lane_take;
-  logic [RSP_LANES-1:0]   lane_drop;
   logic [NUM_WR-1:0]      grant_vec;
   logic [NUM_WR-1:0]      comp_vec;
   logic [NUM_WR-1:0]      retry_vec;
   logic [NUM_WR-1:0]      lane0_grant_vec;
   logic [NUM_WR-1:0]      lane0_comp_vec;
-  logic                   unexpected_r;
 
   // Grant-equivalent and holds
   logic [NUM_WR-1:0]      fail_geq;
@@ -334,62 +328,25 @@ module clb_wr_trk
   end
 
   // Check each response against the state of its tracker
-  always_comb begin
-    grant_vec       = '0;
-    comp_vec        = '0;
-    retry_vec       = '0;
-    lane0_grant_vec = '0;
-    lane0_comp_vec  = '0;
-    for (int l = 0; l < RSP_LANES; l++) begin
-      lane_idx[l]      = i_rsp[l].txn_id[WR_IDX_W-1:0];
-      lane_in_range[l] = i_rsp[l].txn_id[TXN_ID_W-1] &&
-                         (i_rsp[l].txn_id[TXN_IDX_W-1:0] < TXN_IDX_W'(NUM_WR));
-      lane_vec[l]      = decode(i_rsp_valid[l] && lane_in_range[l], lane_idx[l]);
-      unique case (i_rsp[l].kind)
-        RSP_WRITE_GRANT: begin
-          lane_take[l] = |(lane_vec[l] & valid_r & outstanding_r & ~granted_r);
-        end
-        RSP_COMP: begin
-          lane_take[l] = |(lane_vec[l] & valid_r & granted_r & ~comp_r);
-        end
-        RSP_RETRY: begin
-          lane_take[l] = |(lane_vec[l] & valid_r & outstanding_r & allow_retry_r & ~granted_r);
-        end
-        default: begin
-          lane_take[l] = 1'b0;
-        end
-      endcase
-
-      // Two responses for one tracker in a cycle never come from a legal home
-      if ((l > 0) && i_rsp_valid[0] && (lane_idx[0] == lane_idx[l])) begin
-        lane_take[l] = 1'b0;
-      end
-
-      lane_drop[l] = i_rsp_valid[l] && !lane_take[l];
-      if (lane_take[l]) begin
-        unique case (i_rsp[l].kind)
-          RSP_WRITE_GRANT: grant_vec = grant_vec | lane_vec[l];
-          RSP_COMP:        comp_vec = comp_vec | lane_vec[l];
-          RSP_RETRY:       retry_vec = retry_vec | lane_vec[l];
-          default:         ;
-        endcase
-        if (l == 0) begin
-          lane0_grant_vec = (i_rsp[0].kind == RSP_WRITE_GRANT) ? lane_vec[0] : '0;
-          lane0_comp_vec  = (i_rsp[0].kind == RSP_COMP) ? lane_vec[0] : '0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unexpected_r <= 1'b0;
-    end else begin
-      unexpected_r <= |lane_drop;
-    end
-  end
-
-  assign o_unexpected = unexpected_r;
+  clb_wr_rsp #(
+    .NUM_WR(NUM_WR)
+  ) u_rsp (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_rsp_valid      (i_rsp_valid),
+    .i_rsp            (i_rsp),
+    .i_valid          (valid_r),
+    .i_outstanding    (outstanding_r),
+    .i_allow_retry    (allow_retry_r),
+    .i_granted        (granted_r),
+    .i_comp           (comp_r),
+    .o_grant_vec      (grant_vec),
+    .o_comp_vec       (comp_vec),
+    .o_retry_vec      (retry_vec),
+    .o_lane0_grant_vec(lane0_grant_vec),
+    .o_lane0_comp_vec (lane0_comp_vec),
+    .o_unexpected     (o_unexpected)
+  );
 
   // Grant-equivalent events; a failing line needs its result and a clear hold
   assign fail_geq  = valid_r & ~geq_r & ~hold_r & fail_now;
