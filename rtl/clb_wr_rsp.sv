@@ -24,9 +24,9 @@ module clb_wr_rsp
   // Responses taken, one per tracker at most
   output logic [NUM_WR-1:0]      o_grant_vec,
   output logic [NUM_WR-1:0]      o_comp_vec,
+  output logic [NUM_WR-1:0]      o_comp_err_vec,
   output logic [NUM_WR-1:0]      o_retry_vec,
   output logic [NUM_WR-1:0]      o_lane0_grant_vec,
-  output logic [NUM_WR-1:0]      o_lane0_comp_vec,
 
   // A response was dropped
   output logic                   o_unexpected
@@ -35,13 +35,15 @@ module clb_wr_rsp
   logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_vec;
   logic [RSP_LANES-1:0][WR_IDX_W-1:0] lane_idx;
   logic [RSP_LANES-1:0]               lane_in_range;
-  logic [RSP_LANES-1:0]               lane_take;
+  logic [RSP_LANES-1:0]               lane_first;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_grant;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_comp;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_retry;
   logic [RSP_LANES-1:0]               lane_drop;
   logic [NUM_WR-1:0]                  grant_vec;
   logic [NUM_WR-1:0]                  comp_vec;
   logic [NUM_WR-1:0]                  retry_vec;
-  logic [NUM_WR-1:0]                  lane0_grant_vec;
-  logic [NUM_WR-1:0]                  lane0_comp_vec;
+  logic [NUM_WR-1:0]                  err_vec;
   logic                               unexpected_r;
 
   // Decode an index when enabled
@@ -52,59 +54,41 @@ module clb_wr_rsp
     return vec;
   endfunction
 
-  // Check each response against the state of its tracker
+  // Check each response against the state of its tracker. The checks are made per tracker,
+  // because a Comp taken here is acknowledged in the same cycle.
   always_comb begin
-    grant_vec       = '0;
-    comp_vec        = '0;
-    retry_vec       = '0;
-    lane0_grant_vec = '0;
-    lane0_comp_vec  = '0;
+    grant_vec = '0;
+    comp_vec  = '0;
+    retry_vec = '0;
+    err_vec   = '0;
     for (int l = 0; l < RSP_LANES; l++) begin
       lane_idx[l]      = i_rsp[l].txn_id[WR_IDX_W-1:0];
       lane_in_range[l] = i_rsp[l].txn_id[TXN_ID_W-1] &&
                          (i_rsp[l].txn_id[TXN_IDX_W-1:0] < TXN_IDX_W'(NUM_WR));
-      lane_vec[l]      = decode(i_rsp_valid[l] && lane_in_range[l], lane_idx[l]);
-      unique case (i_rsp[l].kind)
-        RSP_WRITE_GRANT: begin
-          lane_take[l] = |(lane_vec[l] & i_valid & i_outstanding & ~i_granted);
-        end
-        RSP_COMP: begin
-          lane_take[l] = |(lane_vec[l] & i_valid & i_granted & ~i_comp);
-        end
-        RSP_RETRY: begin
-          lane_take[l] = |(lane_vec[l] & i_valid & i_outstanding & i_allow_retry & ~i_granted);
-        end
-        default: begin
-          lane_take[l] = 1'b0;
-        end
-      endcase
 
       // Two responses for one tracker in a cycle never come from a legal home
-      if ((l > 0) && i_rsp_valid[0] && (lane_idx[0] == lane_idx[l])) begin
-        lane_take[l] = 1'b0;
-      end
+      lane_first[l] = (l == 0) || !i_rsp_valid[0] || (lane_idx[0] != lane_idx[l]);
+      lane_vec[l]   = decode(i_rsp_valid[l] && lane_in_range[l] && lane_first[l], lane_idx[l]);
 
-      lane_drop[l] = i_rsp_valid[l] && !lane_take[l];
-      if (lane_take[l]) begin
-        unique case (i_rsp[l].kind)
-          RSP_WRITE_GRANT: grant_vec = grant_vec | lane_vec[l];
-          RSP_COMP:        comp_vec = comp_vec | lane_vec[l];
-          RSP_RETRY:       retry_vec = retry_vec | lane_vec[l];
-          default:         ;
-        endcase
-        if (l == 0) begin
-          lane0_grant_vec = (i_rsp[0].kind == RSP_WRITE_GRANT) ? lane_vec[0] : '0;
-          lane0_comp_vec  = (i_rsp[0].kind == RSP_COMP) ? lane_vec[0] : '0;
-        end
-      end
+      lane_grant[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_WRITE_GRANT}} &
+                      i_valid & i_outstanding & ~i_granted;
+      lane_comp[l]  = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_COMP}} & i_valid & i_granted & ~i_comp;
+      lane_retry[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_RETRY}} &
+                      i_valid & i_outstanding & i_allow_retry & ~i_granted;
+
+      grant_vec    = grant_vec | lane_grant[l];
+      comp_vec     = comp_vec | lane_comp[l];
+      retry_vec    = retry_vec | lane_retry[l];
+      err_vec      = err_vec | (lane_comp[l] & {NUM_WR{i_rsp[l].err}});
+      lane_drop[l] = i_rsp_valid[l] && !(|(lane_grant[l] | lane_comp[l] | lane_retry[l]));
     end
   end
 
   assign o_grant_vec       = grant_vec;
   assign o_comp_vec        = comp_vec;
+  assign o_comp_err_vec    = err_vec;
   assign o_retry_vec       = retry_vec;
-  assign o_lane0_grant_vec = lane0_grant_vec;
-  assign o_lane0_comp_vec  = lane0_comp_vec;
+  assign o_lane0_grant_vec = lane_grant[0];
 
   // Flag a dropped response
   always_ff @(posedge i_clk) begin
@@ -121,9 +105,8 @@ module clb_wr_rsp
   one_response_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((grant_vec & comp_vec) | (grant_vec & retry_vec) | (comp_vec & retry_vec)) == '0);
-  lane0_taken_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((lane0_grant_vec & ~grant_vec) | (lane0_comp_vec & ~comp_vec)) == '0);
+  err_with_comp_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_vec & ~comp_vec) == '0);
 `endif
 
 endmodule

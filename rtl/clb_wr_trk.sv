@@ -164,7 +164,7 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      comp_vec;
   logic [NUM_WR-1:0]      retry_vec;
   logic [NUM_WR-1:0]      lane0_grant_vec;
-  logic [NUM_WR-1:0]      lane0_comp_vec;
+  logic [NUM_WR-1:0]      comp_err_vec;
 
   // Grant-equivalent and holds
   logic [NUM_WR-1:0]      fail_geq;
@@ -342,9 +342,9 @@ module clb_wr_trk
     .i_comp           (comp_r),
     .o_grant_vec      (grant_vec),
     .o_comp_vec       (comp_vec),
+    .o_comp_err_vec   (comp_err_vec),
     .o_retry_vec      (retry_vec),
     .o_lane0_grant_vec(lane0_grant_vec),
-    .o_lane0_comp_vec (lane0_comp_vec),
     .o_unexpected     (o_unexpected)
   );
 
@@ -358,10 +358,10 @@ module clb_wr_trk
     end
   end
 
-  // Lines ready to finish
-  assign ack_req   = valid_r & comp_r & elder_done_r;
+  // Lines ready to finish; a Comp can be acknowledged in the cycle it arrives
+  assign ack_req   = valid_r & (comp_r | comp_vec) & elder_done_r;
   assign fail_req  = valid_r & failed & data_r & elder_done_r & geq_r;
-  assign entry_err = failed | comp_err_r;
+  assign entry_err = failed | comp_err_r | comp_err_vec;
 
   clb_wr_ack #(
     .NUM_WR(NUM_WR)
@@ -503,7 +503,7 @@ module clb_wr_trk
           end
           if (comp_vec[i]) begin
             comp_r[i]     <= 1'b1;
-            comp_err_r[i] <= lane0_comp_vec[i] ? i_rsp[0].err : i_rsp[1].err;
+            comp_err_r[i] <= comp_err_vec[i];
           end
           if (o_geq_vec[i]) begin
             geq_r[i] <= 1'b1;

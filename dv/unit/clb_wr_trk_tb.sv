@@ -503,6 +503,8 @@ module clb_wr_trk_tb;
     logic [NUM_WR-1:0] exp_geq;
     req_op_e           exp_op;
     int                oldest;
+    bit                comp_seen;
+    bit                comp_err;
 
     // Status from registered state
     any_wait  = 1'b0;
@@ -628,9 +630,18 @@ module clb_wr_trk_tb;
           fails++;
         end else begin
           if (!(ack_valid && ack_ready)) fail_check($sformatf("tracker %0d done without CompAck", idx));
-          if (!m_comp[idx]) fail_check($sformatf("CompAck for tracker %0d before Comp", idx));
+          // A Comp may be acknowledged in the cycle it reaches the tracker
+          comp_seen = m_comp[idx];
+          comp_err  = m_comp_err[idx];
+          for (int l = 0; l < RSP_LANES; l++) begin
+            if (lane_legit[l] && (lane_item[l].kind == RSP_COMP) && (lane_item[l].idx == idx)) begin
+              comp_seen = 1'b1;
+              comp_err  = lane_item[l].err;
+            end
+          end
+          if (!comp_seen) fail_check($sformatf("CompAck for tracker %0d before Comp", idx));
           if (int'(ack.dbid) != m_dbid[idx]) fail_check("CompAck dbid wrong");
-          if (wdone_err !== m_comp_err[idx]) fail_check("done error flag wrong");
+          if (wdone_err !== comp_err) fail_check("done error flag wrong");
           h_state[m_dbid[idx]] = HOME_FREE;
           acks++;
         end
