@@ -56,6 +56,7 @@ module clb_link_rsp
   logic [NUM_CLASSES-1:0][CNT_W-1:0] retry_avail;
   logic [NUM_CLASSES-1:0][CNT_W-1:0] grant_used;
   logic [NUM_CLASSES-1:0]            resend_take;
+  logic [NUM_CLASSES-1:0]            grant_early;
 
   // Register each lane on input
   always_ff @(posedge i_clk) begin
@@ -152,8 +153,21 @@ module clb_link_rsp
     end
   end
 
-  assign o_rd_credit_avail = (credit_cnt_r[CLASS_READ] != '0);
-  assign o_wr_credit_avail = (credit_cnt_r[CLASS_WRITE] != '0);
+  // A CreditGrant against a retry already counted is used in the cycle it arrives. This skips
+  // the counter without the retry sum of this cycle, so the check stays short.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      grant_early[c] = 1'b0;
+      for (int l = 0; l < RSP_LANES; l++) begin
+        if (lane_is_grant[l] && (lane_r[l].cls == req_class_e'(c)) && (retry_cnt_r[c] != '0)) begin
+          grant_early[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_rd_credit_avail = (credit_cnt_r[CLASS_READ] != '0) || grant_early[CLASS_READ];
+  assign o_wr_credit_avail = (credit_cnt_r[CLASS_WRITE] != '0) || grant_early[CLASS_WRITE];
 
   // Return one credit per lane for every flit consumed
   for (genvar l = 0; l < RSP_LANES; l++) begin : g_lane_return
@@ -169,10 +183,20 @@ module clb_link_rsp
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_CLASSES-1:0] grant_used_any;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      grant_used_any[c] = (grant_used[c] != '0);
+    end
+  end
+
   rd_resend_credit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_resend_take |-> o_rd_credit_avail);
   wr_resend_credit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_resend_take |-> o_wr_credit_avail);
+  early_used_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_early & ~grant_used_any) == '0);
   route_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_rsp_valid & o_rd_retry_valid) == '0);
 `endif
