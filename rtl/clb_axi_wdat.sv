@@ -134,6 +134,8 @@ module clb_axi_wdat
   // Output lines
   out_line_t              out_push_line;
   out_line_t              out_head;
+  out_line_t              out_line;
+  logic                   out_push;
   logic                   out_empty;
   logic                   out_full_unused;
   logic [OUT_CNT_W-1:0]   out_count;
@@ -387,13 +389,16 @@ module clb_axi_wdat
 
   assign out_push_line = '{dbid: read_dbid_r, strb: ram_rdata[BUF_W-1:LINE_W], data: ram_rdata[LINE_W-1:0]};
 
+  // A line read into an empty queue goes to the link at once and is queued only if not taken
+  assign out_push = read_pending_r && !(out_empty && i_wline_ready);
+
   clb_fifo #(
     .WIDTH($bits(out_line_t)),
     .DEPTH(OUT_DEPTH)
   ) u_out_q (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (read_pending_r),
+    .i_push (out_push),
     .i_data (out_push_line),
     .o_full (out_full_unused),
     .i_pop  (out_pop),
@@ -403,11 +408,12 @@ module clb_axi_wdat
   );
 
   // Present lines to the link
-  assign o_wline_valid = i_rst_n && !out_empty;
-  assign o_wline_dbid  = out_head.dbid;
-  assign o_wline_data  = out_head.data;
-  assign o_wline_strb  = out_head.strb;
-  assign out_pop       = o_wline_valid && i_wline_ready;
+  assign out_line      = out_empty ? out_push_line : out_head;
+  assign o_wline_valid = i_rst_n && (!out_empty || read_pending_r);
+  assign o_wline_dbid  = out_line.dbid;
+  assign o_wline_data  = out_line.data;
+  assign o_wline_strb  = out_line.strb;
+  assign out_pop       = i_rst_n && !out_empty && i_wline_ready;
 
 `ifndef SYNTHESIS
   // Slots written and not yet read. A failing line is written and never
