@@ -567,7 +567,7 @@
     longint cycles;
     int bursts;
     int window;
-    if (!$value$plusargs("PERF_BEATS=%d", window)) window = 6000;
+    if (!$value$plusargs("PERF_BEATS=%d", window)) window = 48000;
     u_home.set_trackers(256);
     u_home.set_grant_latency(40, 100);
     u_home.set_comp_latency(1, 4);
