@@ -76,24 +76,24 @@ models. Neither is part of CI. The tools behind each target are listed in `tools
 | AR to first TXREQ at zero load | at most 6 cycles | 5 (large), 5 (small) | `test_latency` | `make test` |
 | AW to first TXREQ at zero load, W with AW | at most 6 cycles | 5 (large), 6 (small) | `test_latency` | `make test` |
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
-| Ordered write bandwidth | 90% of peak | 90.4% (large), 90.9% (small) | one ID, strong mode, grant latency 40 to 100, 5% retried (`perf_write_bw`) | `make test` |
-| Full duplex, large build | none | reads 96.1%, writes 94.2% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +133.6 ps by the layout estimate, +169.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 195,233, of which 41,555 registers | area 37,214.7 um2 | `make synth` |
+| Ordered write bandwidth | 90% of peak | 95.5% to 96.2% (large), 95.5% to 96.0% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
+| Full duplex, large build | none | reads 95.5%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +70.5 ps by the layout estimate, +139.2 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 193,078, of which 41,513 registers | area 37,113.8 um2 | `make synth` |
 
 `make model` runs eight protocol model checks, and all eight give their expected result: the message
 model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
 ordering rule fails. The largest run explores 6.6 million states in about two minutes.
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
+The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
+number of cycles that a write tracker spends in each state (lines beginning with `OCC`). A run of twice
+the length moves each seed's figure by less than half a point.
 The synthesis figures are estimates before placement. Synthesis trades spare time for area, so the
 slack moves by tens of picoseconds from one RTL change to the next. No layout has been run.
 
 ## Known issues
 
-- The ordered write bandwidth meets its target with little margin (90.4% in the large build). Other
-  seeds and the other simulator have measured between 90.0% and 92.8%, and one run on an earlier
-  build measured 89.98%.
 - The small build's write latency at zero load is exactly the 6-cycle limit, because its four W beats
   arrive over four cycles.
 - Line and branch coverage, the formal proofs and the layout (`make pnr`, equivalence of the routed
@@ -103,5 +103,3 @@ slack moves by tens of picoseconds from one RTL change to the next. No layout ha
 - A home that breaks the rule that the flits of one read are not interleaved with another read's
   leaves that read waiting for ever. The bridge flags the stray flit as a link error but does not
   recover.
-- Synthesis warns that the read index of a FIFO whose depth is not a power of two can pass the end of
-  its array. The pointer wraps at the depth, so it never does.
