@@ -153,8 +153,8 @@ module clb_link_rsp
     end
   end
 
-  // A CreditGrant against a retry already counted is used in the cycle it arrives. This skips
-  // the counter without the retry sum of this cycle, so the check stays short.
+  // A CreditGrant can be used in the cycle it arrives when a retry of its class is already
+  // counted. Retries of the same cycle are left out to keep this path short.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       grant_early[c] = 1'b0;
