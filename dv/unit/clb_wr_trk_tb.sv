@@ -590,6 +590,16 @@ module clb_wr_trk_tb;
     if (dsend_hold_prev && (!dsend_valid || (int'(dsend_idx) != dsend_idx_prev) || (int'(dsend_dbid) != dsend_dbid_prev))) begin
       fail_check("data send changed before it was accepted");
     end
+    // A new offer goes to the oldest granted line whose data is not sent yet
+    if (dsend_valid && !dsend_hold_prev) begin
+      oldest = -1;
+      for (int i = 0; i < NUM_WR; i++) begin
+        if (m_valid[i] && m_granted[i] && !m_dsent[i] && ((oldest < 0) || (m_seq[i] < m_seq[oldest]))) begin
+          oldest = i;
+        end
+      end
+      if (oldest != int'(dsend_idx)) fail_check($sformatf("data send for tracker %0d, oldest granted is %0d", dsend_idx, oldest));
+    end
     if (dsend_valid && dsend_ready) begin
       idx = int'(dsend_idx);
       if (!m_valid[idx] || !m_granted[idx] || m_dsent[idx]) fail_check($sformatf("data send for tracker %0d", idx));
