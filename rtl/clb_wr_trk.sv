@@ -75,7 +75,8 @@ module clb_wr_trk
 
   localparam int PICK_NEW = 0;
   localparam int PICK_RESEND = 1;
-  localparam int NUM_PICK = 2;
+  localparam int PICK_DSEND = 2;
+  localparam int NUM_PICK = 3;
 
   // Entry control state
   logic [NUM_WR-1:0] valid_r;
@@ -159,17 +160,11 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      resend_take_vec;
 
   // Responses
-  logic [RSP_LANES-1:0][NUM_WR-1:0] lane_vec;
-  logic [RSP_LANES-1:0][WR_IDX_W-1:0] lane_idx;
-  logic [RSP_LANES-1:0]   lane_in_range;
-  logic [RSP_LANES-1:0]   lane_take;
-  logic [RSP_LANES-1:0]   lane_drop;
   logic [NUM_WR-1:0]      grant_vec;
   logic [NUM_WR-1:0]      comp_vec;
   logic [NUM_WR-1:0]      retry_vec;
   logic [NUM_WR-1:0]      lane0_grant_vec;
-  logic [NUM_WR-1:0]      lane0_comp_vec;
-  logic                   unexpected_r;
+  logic [NUM_WR-1:0]      comp_err_vec;
 
   // Grant-equivalent and holds
   logic [NUM_WR-1:0]      fail_geq;
@@ -186,10 +181,11 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      elder_sent_now;
 
   // Data send
-  logic [NUM_WR-1:0]      dsend_grant;
-  logic                   unused_dsend_held;
-  line_desc_t             unused_desc;
+  logic                   dsend_held_r;
+  logic [WR_IDX_W-1:0]    dsend_held_idx_r;
+  logic [NUM_WR-1:0]      dsend_vec;
   logic [NUM_WR-1:0]      dsend_take_vec;
+  line_desc_t             unused_desc;
 
   // OR-encode a vector that is one-hot or zero
   function automatic logic [WR_IDX_W-1:0] encode(input logic [NUM_WR-1:0] vec);
@@ -252,6 +248,7 @@ module clb_wr_trk
     pick_req              = '0;
     pick_req[PICK_NEW]    = new_elig;
     pick_req[PICK_RESEND] = resend_cand;
+    pick_req[PICK_DSEND]  = dsend_r;
   end
 
   clb_wr_age #(
@@ -331,62 +328,25 @@ module clb_wr_trk
   end
 
   // Check each response against the state of its tracker
-  always_comb begin
-    grant_vec       = '0;
-    comp_vec        = '0;
-    retry_vec       = '0;
-    lane0_grant_vec = '0;
-    lane0_comp_vec  = '0;
-    for (int l = 0; l < RSP_LANES; l++) begin
-      lane_idx[l]      = i_rsp[l].txn_id[WR_IDX_W-1:0];
-      lane_in_range[l] = i_rsp[l].txn_id[TXN_ID_W-1] &&
-                         (i_rsp[l].txn_id[TXN_IDX_W-1:0] < TXN_IDX_W'(NUM_WR));
-      lane_vec[l]      = decode(i_rsp_valid[l] && lane_in_range[l], lane_idx[l]);
-      unique case (i_rsp[l].kind)
-        RSP_WRITE_GRANT: begin
-          lane_take[l] = |(lane_vec[l] & valid_r & outstanding_r & ~granted_r);
-        end
-        RSP_COMP: begin
-          lane_take[l] = |(lane_vec[l] & valid_r & granted_r & ~comp_r);
-        end
-        RSP_RETRY: begin
-          lane_take[l] = |(lane_vec[l] & valid_r & outstanding_r & allow_retry_r & ~granted_r);
-        end
-        default: begin
-          lane_take[l] = 1'b0;
-        end
-      endcase
-
-      // Two responses for one tracker in a cycle never come from a legal home
-      if ((l > 0) && i_rsp_valid[0] && (lane_idx[0] == lane_idx[l])) begin
-        lane_take[l] = 1'b0;
-      end
-
-      lane_drop[l] = i_rsp_valid[l] && !lane_take[l];
-      if (lane_take[l]) begin
-        unique case (i_rsp[l].kind)
-          RSP_WRITE_GRANT: grant_vec = grant_vec | lane_vec[l];
-          RSP_COMP:        comp_vec = comp_vec | lane_vec[l];
-          RSP_RETRY:       retry_vec = retry_vec | lane_vec[l];
-          default:         ;
-        endcase
-        if (l == 0) begin
-          lane0_grant_vec = (i_rsp[0].kind == RSP_WRITE_GRANT) ? lane_vec[0] : '0;
-          lane0_comp_vec  = (i_rsp[0].kind == RSP_COMP) ? lane_vec[0] : '0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unexpected_r <= 1'b0;
-    end else begin
-      unexpected_r <= |lane_drop;
-    end
-  end
-
-  assign o_unexpected = unexpected_r;
+  clb_wr_rsp #(
+    .NUM_WR(NUM_WR)
+  ) u_rsp (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_rsp_valid      (i_rsp_valid),
+    .i_rsp            (i_rsp),
+    .i_valid          (valid_r),
+    .i_outstanding    (outstanding_r),
+    .i_allow_retry    (allow_retry_r),
+    .i_granted        (granted_r),
+    .i_comp           (comp_r),
+    .o_grant_vec      (grant_vec),
+    .o_comp_vec       (comp_vec),
+    .o_comp_err_vec   (comp_err_vec),
+    .o_retry_vec      (retry_vec),
+    .o_lane0_grant_vec(lane0_grant_vec),
+    .o_unexpected     (o_unexpected)
+  );
 
   // Grant-equivalent events; a failing line needs its result and a clear hold
   assign fail_geq  = valid_r & ~geq_r & ~hold_r & fail_now;
@@ -398,10 +358,10 @@ module clb_wr_trk
     end
   end
 
-  // Lines ready to finish
-  assign ack_req   = valid_r & comp_r & elder_done_r;
+  // Lines ready to finish; a Comp can be acknowledged in the cycle it arrives
+  assign ack_req   = valid_r & (comp_r | comp_vec) & elder_done_r;
   assign fail_req  = valid_r & failed & data_r & elder_done_r & geq_r;
-  assign entry_err = failed | comp_err_r;
+  assign entry_err = failed | comp_err_r | comp_err_vec;
 
   clb_wr_ack #(
     .NUM_WR(NUM_WR)
@@ -438,29 +398,33 @@ module clb_wr_trk
     end
   end
 
-  // Data send commands wait per tracker
-  clb_wr_rr #(
-    .NUM(NUM_WR)
-  ) u_dsend_rr (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_req   (dsend_r),
-    .i_enable(1'b1),
-    .o_valid (o_dsend_valid),
-    .i_ready (i_dsend_ready),
-    .o_grant (dsend_grant),
-    .o_idx   (o_dsend_idx),
-    .o_held  (unused_dsend_held)
-  );
+  // Send the data of the oldest granted line first. CompAcks leave in age order, so a younger
+  // line's data only delays the acknowledge that the whole chain waits on.
+  assign dsend_vec     = dsend_held_r ? decode(1'b1, dsend_held_idx_r) : pick_oldest[PICK_DSEND];
+  assign o_dsend_valid = i_rst_n && (dsend_held_r || (|dsend_r));
+  assign o_dsend_idx   = encode(dsend_vec);
 
   always_comb begin
     o_dsend_dbid = '0;
     for (int i = 0; i < NUM_WR; i++) begin
-      o_dsend_dbid = o_dsend_dbid | (dbid_r[i] & {DBID_W{dsend_grant[i]}});
+      o_dsend_dbid = o_dsend_dbid | (dbid_r[i] & {DBID_W{dsend_vec[i]}});
     end
   end
 
-  assign dsend_take_vec = dsend_grant & {NUM_WR{o_dsend_valid && i_dsend_ready}};
+  assign dsend_take_vec = dsend_vec & {NUM_WR{o_dsend_valid && i_dsend_ready}};
+
+  // Keep an offer that is not taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dsend_held_r     <= 1'b0;
+      dsend_held_idx_r <= '0;
+    end else begin
+      dsend_held_r <= o_dsend_valid && !i_dsend_ready;
+      if (o_dsend_valid) begin
+        dsend_held_idx_r <= o_dsend_idx;
+      end
+    end
+  end
 
   // Entry control state
   always_ff @(posedge i_clk) begin
@@ -539,7 +503,7 @@ module clb_wr_trk
           end
           if (comp_vec[i]) begin
             comp_r[i]     <= 1'b1;
-            comp_err_r[i] <= lane0_comp_vec[i] ? i_rsp[0].err : i_rsp[1].err;
+            comp_err_r[i] <= comp_err_vec[i];
           end
           if (o_geq_vec[i]) begin
             geq_r[i] <= 1'b1;
@@ -581,7 +545,9 @@ module clb_wr_trk
   end
 
   // Offer the lowest free index, skipping the current offer when it is taken. Both picks come
-  // from registered state, so the late allocation strobe only steers the final mux.
+  // from registered state, so the late allocation strobe only steers the final mux. With no
+  // other tracker free, the line done this cycle is offered next, one cycle before its valid
+  // bit would show it free.
   assign free_cand   = ~valid_r;
   assign free_other  = ~valid_r & ~decode(1'b1, free_idx_r);
   assign free_first  = free_cand & (~free_cand + 1'b1);
@@ -591,12 +557,15 @@ module clb_wr_trk
     if (!i_rst_n) begin
       free_valid_r <= 1'b0;
       free_idx_r   <= '0;
-    end else if (i_alloc_wr) begin
-      free_valid_r <= |free_other;
+    end else if (i_alloc_wr && (|free_other)) begin
+      free_valid_r <= 1'b1;
       free_idx_r   <= encode(other_first);
-    end else begin
-      free_valid_r <= |free_cand;
+    end else if (!i_alloc_wr && (|free_cand)) begin
+      free_valid_r <= 1'b1;
       free_idx_r   <= encode(free_first);
+    end else begin
+      free_valid_r <= done_valid;
+      free_idx_r   <= done_idx;
     end
   end
 
@@ -652,6 +621,8 @@ module clb_wr_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & elder_done_r & ~elder_sent_r) == '0);
   geq_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_geq_vec & (geq_r | ~valid_r)) == '0);
+  dsend_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dsend_held_r |-> dsend_r[dsend_held_idx_r]);
   dsend_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_dsend_valid && !i_dsend_ready) |=> (o_dsend_valid && $stable(
