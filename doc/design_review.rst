@@ -27,60 +27,60 @@ First review
      - Trackers are taken at split and the CAM insert and lookup happen in the allocation cycle. A
        strong-mode read is held while its line lies in the range of an older AW that is not fully
        split (see S1).
-     - ``test_r1``
+     - ``test_strong_read_write_waiting``
    * - R2
      - A read looks up tracker 7, which sends its CompAck while the read waits for a read tracker. The
        read waits for an event that has passed.
      - serious
      - Lookup and allocation are one cycle, and a waiter also takes the broadcast of that cycle.
-     - ``test_r2``
+     - ``test_strong_read_tracker_wait``
    * - R3
      - An ID has one line, head and tail. Its last beat leaves in the cycle a new line of the ID is
        appended, and the new line is never made head.
      - serious
      - An append whose tail leaves the list in that cycle makes the new line the head.
-     - ``test_r3``
+     - ``test_reads_back_to_back``
    * - R4
      - A failing or all-zero-strobe write never releases the writes and reads that wait on its line.
      - serious
      - An all-zero-strobe line is sent as a partial write with no byte enabled. A failing line becomes
        grant-equivalent when its own hold clears and is done in chain order.
-     - ``test_r4``
+     - ``test_failing_and_empty_write_release``
    * - R5
      - Credits used in the order retries arrive: an older same-line write is queued behind younger
        writes that hold every home tracker and wait for its CompAck.
      - serious
      - A write credit goes to the oldest retried write by allocation age.
-     - ``link_r5_credit_age``
+     - ``link_credit_by_age``
    * - R6
      - A per-class home obligation lets snooped writes take the tracker owed to a retried non-snooped
        write of the same chain.
      - serious
      - Two classes only (read, write), and a home that owes any credit gives each freed tracker to its
        oldest owed credit first.
-     - ``link_r6_class``
+     - ``link_owed_credit_class``
    * - R7
      - A two-line burst on an idle ID whose first line fails returns OKAY, because the second line has
        no elder to inherit the error from.
      - serious
      - Each AW reserves a B table entry at acceptance, which collects the errors of its lines.
-     - ``test_r7``
+     - ``test_burst_first_line_fails``
    * - R8
      - A held write's younger chain members are sent, fill the home and wait for its CompAck, and the
        older same-line write it waits on finds no tracker.
      - serious
      - In-order send: a write sends only after its chain elder has sent.
-     - ``link_r8_inorder``
+     - ``link_inorder_send``
    * - R9
      - Write slots chosen after the check put the first TXREQ at cycle 7 or 8.
      - serious
      - Allocation at split gives the write buffer slot before the check ends.
-     - ``test_r9``, ``test_latency``
+     - ``test_write_latency``, ``test_latency``
    * - R10
      - One RXRSP lane is saturated by WriteGrant and Comp at full write rate.
      - serious
      - RXRSP carries two flits a cycle.
-     - ``link_r10_dual_rsp``
+     - ``link_dual_lane_rsp``
    * - R11
      - About 52 of 64 write trackers are busy at 90% of peak, so retries eat the margin.
      - serious
@@ -91,23 +91,23 @@ First review
      - A failing write completes before its W data, giving BVALID before the last W beat.
      - minor
      - A failing line is done only after all its W beats have arrived.
-     - ``test_r12``
+     - ``test_failing_write_b_after_w``
    * - R13
      - A one-line RXDAT staging register caps reads near 67% over a credit loop of three cycles.
      - minor
      - The RXDAT buffer holds 8 flits and covers the loop.
-     - ``test_r13``
+     - ``test_read_data_rate``
    * - R14
      - A head that moves when a line is freed leaves one idle cycle per line of one ID.
      - minor
      - The head moves when the line is picked for return.
-     - ``test_r14``
+     - ``test_read_stream_no_gap``
    * - R15
      - A commit that changes the ordering mode cuts a burst.
      - minor
      - The commit waits until no write line is in flight, the rest of the burst follows the new mode,
        and its B entry keeps its error.
-     - ``link_r15_mode_change``
+     - ``link_mode_change_mid_burst``
    * - R16
      - Reads and writes at full rate need more than one TXREQ a cycle with retries.
      - minor
@@ -119,7 +119,7 @@ First review
      - minor
      - Both rules and the deadlock each prevents are stated in the specification. A retried write
        still holds back no younger request.
-     - ``link_r17_no_block``
+     - ``link_retry_no_block``
 
 Second review
 -------------
@@ -147,7 +147,7 @@ Second review
      - serious
      - Each CAM entry holds its AW sequence number and the successor's, and each read is stamped at
        acceptance. The lookup returns the youngest same-line entry older than the stamp.
-     - ``test_strong_late_read``, ``test_r2``
+     - ``test_strong_late_read``, ``test_strong_read_tracker_wait``
    * - S3
      - Two bursts of one ID finish while BREADY is low, the younger with OKAY and the older with
        SLVERR, and an arbiter over ready entries sends them swapped.

@@ -769,8 +769,8 @@
     copy_engine(40'h00_3500_3000, 40'h00_3600_3000, 1, NUM_WR);
   endtask
 
-  // R1: a strong read of a line whose write waits for a tracker sees it; two FIXED beats to one line
-  task automatic test_r1();
+  // A strong read of a line whose write waits for a tracker sees it; two FIXED beats to one line
+  task automatic test_strong_read_write_waiting();
     bit [39:0] a;
     a = 40'h00_3700_0000;
     u_home.set_grant_latency(30, 60);
@@ -786,8 +786,8 @@
     wait_idle();
   endtask
 
-  // R2: a strong read waiting for a read tracker while its write is acknowledged must not hang
-  task automatic test_r2();
+  // A strong read waiting for a read tracker while its write is acknowledged must not hang
+  task automatic test_strong_read_tracker_wait();
     bit [39:0] a;
     a = 40'h00_3800_0000;
     u_home.set_grant_latency(40, 80);
@@ -799,16 +799,16 @@
     wait_idle();
   endtask
 
-  // R3: back-to-back single-line reads of one ID with RREADY high
-  task automatic test_r3();
+  // Back-to-back single-line reads of one ID with RREADY high
+  task automatic test_reads_back_to_back();
     home_fast();
     u_home.set_grant_latency(1, 3);
     for (int i = 0; i < 64; i++) read_lines(8'h3, 40'h00_3900_0000 + 40'(i) * 40'h40, 1, PROT_SEC, 6'h0);
     wait_idle();
   endtask
 
-  // R4: a failing and a zero-strobe write to L, then a write and a strong read of L
-  task automatic test_r4();
+  // A failing and a zero-strobe write to L, then a write and a strong read of L
+  task automatic test_failing_and_empty_write_release();
     bit [39:0] a;
     a = 40'h00_3A00_0000;
     home_fast();
@@ -822,8 +822,8 @@
     wait_idle();
   endtask
 
-  // R7: a two-line burst on an idle ID whose first line fails gives SLVERR
-  task automatic test_r7();
+  // A two-line burst on an idle ID whose first line fails gives SLVERR
+  task automatic test_burst_first_line_fails();
     bit [39:0] a;
     a = 40'h00_3B00_0000;
     home_fast();
@@ -835,8 +835,8 @@
     wait_idle();
   endtask
 
-  // R12: a failing write gives no BVALID before its last W beat
-  task automatic test_r12();
+  // A failing write gives no BVALID before its last W beat
+  task automatic test_failing_write_b_after_w();
     bit [39:0] a;
     a = 40'h00_3C00_0000;
     home_fast();
@@ -857,8 +857,8 @@
     return int'(r_cycles[$] - r_cycles[0]) + 1 - r_cycles.size();
   endfunction
 
-  // R13: read data every cycle from back-to-back reads
-  task automatic test_r13();
+  // Read data every cycle from back-to-back reads
+  task automatic test_read_data_rate();
     int bubbles;
     u_home.set_trackers(128);
     u_home.set_grant_latency(20, 20);
@@ -870,13 +870,13 @@
     for (int i = 0; i < 32; i++) read_lines(8'(i % 8), 40'h00_3D00_0000 + 40'(i) * 40'h100, 4, PROT_SEC, 6'h0);
     wait_idle();
     bubbles = r_bubbles();
-    $display("r13: %0d beats, %0d idle cycles between the first and last beat", r_cycles.size(), bubbles);
-    $display("r13: %0d requests from cycle %0d to %0d", txreq_cycles.size(), txreq_cycles[0], txreq_cycles[$]);
+    $display("read data rate: %0d beats, %0d idle cycles between the first and last beat", r_cycles.size(), bubbles);
+    $display("read data rate: %0d requests from cycle %0d to %0d", txreq_cycles.size(), txreq_cycles[0], txreq_cycles[$]);
     if (bubbles < 0 || bubbles > 8) tb_error($sformatf("read data had %0d bubbles beyond the credit loop", bubbles));
   endtask
 
-  // R14: one ID streaming several lines returns its beats without a gap
-  task automatic test_r14();
+  // One ID streaming several lines returns its beats without a gap
+  task automatic test_read_stream_no_gap();
     int bubbles;
     u_home.set_trackers(128);
     u_home.set_grant_latency(20, 20);
@@ -887,7 +887,7 @@
     read_lines(8'h4, 40'h00_3E00_0000, 16, PROT_SEC, 6'h0);
     wait_idle();
     bubbles = r_bubbles();
-    $display("r14: %0d beats, %0d gaps", r_cycles.size(), bubbles);
+    $display("read stream: %0d beats, %0d gaps", r_cycles.size(), bubbles);
     if (bubbles != 0) tb_error($sformatf("one ID streaming 16 lines had %0d gaps", bubbles));
   endtask
 
@@ -919,15 +919,15 @@
       "test_commit_mode": test_commit_mode();
       "test_wrap_regions": test_wrap_regions();
       "test_copy_engine": test_copy_engine();
-      "test_r1": test_r1();
-      "test_r2": test_r2();
-      "test_r3": test_r3();
-      "test_r4": test_r4();
-      "test_r7": test_r7();
-      "test_r9": test_latency(0, 1);
-      "test_r12": test_r12();
-      "test_r13": test_r13();
-      "test_r14": test_r14();
+      "test_strong_read_write_waiting": test_strong_read_write_waiting();
+      "test_strong_read_tracker_wait": test_strong_read_tracker_wait();
+      "test_reads_back_to_back": test_reads_back_to_back();
+      "test_failing_and_empty_write_release": test_failing_and_empty_write_release();
+      "test_burst_first_line_fails": test_burst_first_line_fails();
+      "test_write_latency": test_latency(0, 1);
+      "test_failing_write_b_after_w": test_failing_write_b_after_w();
+      "test_read_data_rate": test_read_data_rate();
+      "test_read_stream_no_gap": test_read_stream_no_gap();
       default: found = 0;
     endcase
   endtask

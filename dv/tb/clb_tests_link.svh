@@ -350,8 +350,8 @@
     if (comp_errors == 0 || read_errors == 0) tb_error("error injection did not reach both directions");
   endtask
 
-  // R5: write credits go to the oldest retried write by allocation age
-  task automatic link_r5_credit_age();
+  // Write credits go to the oldest retried write by allocation age
+  task automatic link_credit_by_age();
     bit [39:0] a;
     bit [39:0] w[4];
     link_home_default();
@@ -375,8 +375,8 @@
     link_expect_before("grant of W0", link_grant_cycle(a, 0), "request of W1", link_req_cycle(a, 1, 1));
   endtask
 
-  // R6: a retried non-snooped write and snooped younger writes of its chain, 4 trackers
-  task automatic link_r6_class();
+  // A retried non-snooped write and snooped younger writes of its chain, 4 trackers
+  task automatic link_owed_credit_class();
     bit [39:0] a;
     bit [39:0] w[4];
     link_home_default();
@@ -399,8 +399,8 @@
     end
   endtask
 
-  // R8: a held write and its younger chain members must not fill the home
-  task automatic link_r8_inorder();
+  // A held write and its younger chain members must not fill the home
+  task automatic link_inorder_send();
     bit [39:0] l;
     bit [39:0] x[4];
     link_home_default();
@@ -419,8 +419,8 @@
                          link_req_cycle(x[k], 1));
   endtask
 
-  // R10: two responses in one cycle on both RXRSP lanes
-  task automatic link_r10_dual_rsp();
+  // Two responses in one cycle on both RXRSP lanes
+  task automatic link_dual_lane_rsp();
     int dual_before;
     int both_lanes;
     link_home_default();
@@ -442,8 +442,8 @@
     if (both_lanes == 0 || u_home.stat_dual_rsp == dual_before) tb_error("no cycle carried responses on both lanes");
   endtask
 
-  // R15: a commit that changes the mode in mid-burst keeps the burst's error
-  task automatic link_r15_mode_change();
+  // A commit that changes the mode in mid-burst keeps the burst's error
+  task automatic link_mode_change_mid_burst();
     bit [39:0] a;
     bit slverr;
     bit [31:0] value;
@@ -488,8 +488,8 @@
     link_commit(1'b0);
   endtask
 
-  // R17: a retried write does not hold back the requests of younger writes
-  task automatic link_r17_no_block();
+  // A retried write does not hold back the requests of younger writes
+  task automatic link_retry_no_block();
     bit [39:0] a[6];
     link_home_default();
     foreach (a[k]) a[k] = link_addr(160 + k);
@@ -649,12 +649,12 @@
       "link_stress":             link_stress(1'b0);
       "link_stress_strong":      link_stress(1'b1);
       "link_stress_tight":       link_stress_tight();
-      "link_r5_credit_age":      link_r5_credit_age();
-      "link_r6_class":           link_r6_class();
-      "link_r8_inorder":         link_r8_inorder();
-      "link_r10_dual_rsp":       link_r10_dual_rsp();
-      "link_r15_mode_change":    link_r15_mode_change();
-      "link_r17_no_block":       link_r17_no_block();
+      "link_credit_by_age":      link_credit_by_age();
+      "link_owed_credit_class":  link_owed_credit_class();
+      "link_inorder_send":       link_inorder_send();
+      "link_dual_lane_rsp":      link_dual_lane_rsp();
+      "link_mode_change_mid_burst": link_mode_change_mid_burst();
+      "link_retry_no_block":     link_retry_no_block();
       "perf_read_bw":            perf_read_bw();
       "perf_write_bw":           perf_write_bw();
       "perf_duplex":             perf_duplex();

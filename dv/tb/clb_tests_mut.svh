@@ -16,7 +16,7 @@
   endtask
 
   // A strong read next to a burst that waits for trackers and W data is not held, and one inside it is
-  task automatic test_mut_read_past_burst();
+  task automatic test_read_past_burst_end();
     bit [39:0] a;
     bit [39:0] burst;
     bit [39:0] above;
@@ -67,7 +67,7 @@
   task automatic run_mut_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "test_mut_read_past_burst": test_mut_read_past_burst();
+      "test_read_past_burst_end": test_read_past_burst_end();
       default: found = 1'b0;
     endcase
   endtask
