@@ -201,6 +201,9 @@ module clb_home
   int            rd_ready[$];
   int            rd_cur;
   int            rd_beat;
+  int            rd_pair;
+  bit            rd_turn;
+  int            interleave_left;
   int            dat_cur_dbid;
   int            tx_out[3];
   bit            tx_fresh[3];
@@ -265,6 +268,11 @@ module clb_home
     entry.count = count;
     entry.credit_delay = credit_delay;
     forced_q.push_back(entry);
+  endfunction
+
+  // Send the flits of the next two ready reads alternately, which breaks the link protocol
+  function automatic void interleave_reads(int pairs);
+    interleave_left = pairs;
   endfunction
 
   function automatic void set_verbose(bit on);
@@ -425,6 +433,9 @@ module clb_home
     rd_ready.delete();
     rd_cur = -1;
     rd_beat = 0;
+    rd_pair = -1;
+    rd_turn = 0;
+    interleave_left = 0;
     dat_cur_dbid = -1;
     tx_out = '{0, 0, 0};
     tx_fresh = '{0, 0, 0};
@@ -850,38 +861,59 @@ module clb_home
   // Send the next read data flit, one line at a time
   function automatic void send_read_data(output logic valid, output rxdat_t hdr,
                                          output logic [DATA_W-1:0] data);
+    int t;
     valid = 1'b0;
     hdr = '0;
     data = '0;
+
+    // Take two reads at once when asked to interleave them
+    if (rd_cur < 0 && interleave_left > 0) begin
+      if (rd_ready.size() < 2) return;
+      rd_cur = rd_ready.pop_front();
+      rd_pair = rd_ready.pop_front();
+      rd_beat = 0;
+      rd_turn = 0;
+      interleave_left--;
+    end
     if (rd_cur < 0 && rd_ready.size() > 0) begin
       rd_cur = rd_ready.pop_front();
       rd_beat = 0;
     end
     if (rd_cur < 0 || rx_dat_crd == 0) return;
+    t = (rd_pair >= 0 && rd_turn) ? rd_pair : rd_cur;
     valid = 1'b1;
-    hdr.txn_id = trk[rd_cur].req.txn_id;
+    hdr.txn_id = trk[t].req.txn_id;
     hdr.beat = BEAT_NUM_W'(rd_beat);
-    hdr.err = trk[rd_cur].err;
+    hdr.err = trk[t].err;
     hdr.last = (rd_beat == BEATS - 1);
-    data = trk[rd_cur].data[rd_beat*DATA_W+:DATA_W];
+    data = trk[t].data[rd_beat*DATA_W+:DATA_W];
     rx_dat_crd--;
     if (rd_beat == 0) begin
       read_rec_t rec;
       rec.cycle = cycle;
-      rec.line = trk[rd_cur].req.line;
-      rec.txn_id = trk[rd_cur].req.txn_id;
-      rec.op = trk[rd_cur].req.op;
-      rec.tag = trk[rd_cur].req.tag;
-      rec.master = trk[rd_cur].req.master;
-      rec.non_secure = trk[rd_cur].req.non_secure;
-      rec.err = trk[rd_cur].err;
-      rec.data = trk[rd_cur].data;
+      rec.line = trk[t].req.line;
+      rec.txn_id = trk[t].req.txn_id;
+      rec.op = trk[t].req.op;
+      rec.tag = trk[t].req.tag;
+      rec.master = trk[t].req.master;
+      rec.non_secure = trk[t].req.non_secure;
+      rec.err = trk[t].err;
+      rec.data = trk[t].data;
       read_log.push_back(rec);
     end
+
+    // Step the beat after the second read of a pair
+    if (rd_pair >= 0 && !rd_turn) begin
+      rd_turn = 1;
+      return;
+    end
+    rd_turn = 0;
     rd_beat++;
     if (rd_beat == BEATS) begin
       trk[rd_cur].state = TRK_FREE;
+      if (rd_pair >= 0) trk[rd_pair].state = TRK_FREE;
       rd_cur = -1;
+      rd_pair = -1;
     end
   endfunction
 
