@@ -377,6 +377,12 @@ Retry outstanding, and a response for a tracker in the wrong state (for example 
 a Comp before the WriteGrant, a Retry of a request sent with allow-retry clear, read data for a read
 that was not sent).
 
+Read data that breaks into the packet of another read is handled the same way. While the flits of one
+line are arriving, a flit with another transaction ID is dropped as stray, its RXDAT credit is
+returned and LINK_ERR is set. The line under way completes normally. The read whose flit was stray
+never receives its line, because its later flits are dropped as well, and it stays outstanding until
+the next reset. A reset is the only way to recover it.
+
 Requests that meet
 ------------------
 

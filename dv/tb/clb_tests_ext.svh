@@ -677,6 +677,88 @@
     if (v[1]) tb_error($sformatf("link err: %s: STATUS %08h, LINK_ERR set by the traffic after it", what, v));
   endtask
 
+  // Count the R beats of one ID from log index first on
+  function automatic int link_err_beats(int first, bit [7:0] id);
+    int n;
+    n = 0;
+    for (int i = first; i < ext_r_log.size(); i++) if (ext_r_log[i].id == id) n++;
+    return n;
+  endfunction
+
+  // The home interleaves the flits of two reads. The read whose flit comes first completes, the flits
+  // of the other are dropped and set LINK_ERR, and that read stays open until reset.
+  task automatic link_err_interleave(input int phase);
+    bit [39:0] addr[2];
+    bit [7:0] id[2];
+    bit [511:0] value;
+    bit [511:0] seen;
+    bit [1:0] resp;
+    bit [31:0] v;
+    int first;
+    int flits;
+    int lead;
+    int beats;
+    int ready_seen;
+    ext_wait_idle(20000, "link err interleave");
+    addr[0] = LINK_ERR_BASE + 40'h8_0000;
+    addr[1] = addr[0] + 40'h40;
+    id = '{8'h38, 8'h39};
+    $display("[%0d] link err: the home interleaves the flits of two reads (ids %02h and %02h)", cycle, id[0], id[1]);
+    first = ext_r_log.size();
+    flits = u_home.read_log.size();
+    u_home.interleave_reads(1);
+    foreach (addr[k]) read_lines(id[k], addr[k], 1, PROT_SEC, 6'h0);
+
+    // Wait for both reads to leave the home, then for the bridge to settle
+    for (int waited = 0; waited < 5000 && u_home.read_log.size() < flits + 2; waited++) @(posedge clk);
+    if (u_home.read_log.size() < flits + 2) begin
+      tb_error("link err interleave: the home never sent both reads");
+      return;
+    end
+    repeat (200) @(posedge clk);
+    lead = (u_home.read_log[flits].line == addr[1][39:6]) ? 1 : 0;
+    $display("[%0d] link err interleave: id %02h leads at cycle %0d, id %02h follows", cycle, id[lead],
+             u_home.read_log[flits].cycle, id[1 - lead]);
+
+    // The leading read returns the line, the other returns nothing
+    beats = link_err_beats(first, id[lead]);
+    value = ext_mem_line(addr[lead]);
+    void'(ext_read_line(first, id[lead], seen, resp));
+    if (beats != BEATS_PER_LINE || resp != EXT_OKAY || seen != value)
+      tb_error($sformatf("link err interleave: leading id %02h returned %0d beats %0h resp %0d, expected %0h", id[lead],
+                         beats, seen, resp, value));
+    beats = link_err_beats(first, id[1 - lead]);
+    if (beats != 0) tb_error($sformatf("link err interleave: id %02h, whose flits were stray, returned %0d beats",
+                                       id[1 - lead], beats));
+    if (model.outstanding != 1)
+      tb_error($sformatf("link err interleave: %0d reads open, expected 1", model.outstanding));
+
+    // LINK_ERR is set and every RXDAT credit came back
+    reg_read(12'h010, v);
+    if (!v[1]) tb_error($sformatf("link err interleave: STATUS %08h, LINK_ERR not set", v));
+    if (u_home.rx_dat_crd != RXDAT_CREDITS)
+      tb_error($sformatf("link err interleave: home holds %0d RXDAT credits, expected %0d", u_home.rx_dat_crd,
+                         RXDAT_CREDITS));
+
+    // Reset clears the open read and LINK_ERR
+    ext_reset(4, 1'b0, ready_seen);
+    repeat (4) @(posedge clk);
+    reg_read(12'h010, v);
+    if (v != 0) tb_error($sformatf("link err interleave: STATUS %08h after reset", v));
+    u_home.set_trackers(256);
+
+    // Traffic after the reset runs normally, the two lines included
+    first = ext_r_log.size();
+    foreach (addr[k]) read_lines(id[k], addr[k], 1, PROT_SEC, 6'h0);
+    link_err_after("interleaved reads", phase);
+    foreach (id[k])
+      if (link_err_beats(first, id[k]) != BEATS_PER_LINE)
+        tb_error($sformatf("link err interleave: read of id %02h after reset has %0d beats", id[k],
+                           link_err_beats(first, id[k])));
+    link_err_traffic(phase + 1);
+    ext_wait_idle(20000, "link err interleave, after reset");
+  endtask
+
   task automatic test_link_err();
     bit [31:0] v;
     bit slverr;
@@ -1121,6 +1203,11 @@
       "test_b_order": test_b_order();
       "test_retry_order": test_retry_order();
       "test_link_err": test_link_err();
+      "test_link_err_interleave": begin
+        u_home.set_grant_latency(5, 30);
+        u_home.set_trackers(256);
+        link_err_interleave(0);
+      end
       "test_fault_irq": test_fault_irq();
       "test_zero_strobe": test_zero_strobe();
       "test_apb_reset": test_apb_reset();
