@@ -16,6 +16,19 @@ package clb_ref_pkg;
   typedef byte_t byte_q_t[$];
   typedef bit [31:0] region_t[NUM_REG_WORDS];
 
+  typedef class clb_line;
+
+  // One read request on the link and the data the home returned for it
+  class clb_read_txn;
+    bit [7:0] txn_id;
+    bit [2:0] op;
+    string key;
+    byte_t data[LINE_BYTES];
+    bit got[LINE_BYTES];
+    bit err;
+    clb_line owner;
+  endclass
+
   // Initial memory pattern
   function automatic byte_t init_byte(bit [39:0] a);
     int unsigned s;
@@ -49,6 +62,13 @@ package clb_ref_pkg;
     byte_t exp[LINE_BYTES];
     byte_q_t alt[LINE_BYTES];
     bit [2:0] res_tag;
+
+    // Read return: response and the requests that fit its data so far
+    bit [1:0] resp;
+    bit finished;
+    bit zero_data;
+    bit no_match;
+    clb_read_txn cands[$];
   endclass
 
   // One AXI burst
@@ -109,6 +129,9 @@ package clb_ref_pkg;
     clb_line all_lines[$];
     clb_line wr_lines[$];
     clb_line txn_map[int];
+    clb_read_txn rd_live[int];
+    clb_read_txn rd_pool[string][$];
+    int rd_failed_maybe_sent;
     clb_line dbid_map[int];
     int unsigned gseq;
     int outstanding;
@@ -164,6 +187,9 @@ package clb_ref_pkg;
       all_lines.delete();
       wr_lines.delete();
       txn_map.delete();
+      rd_live.delete();
+      rd_pool.delete();
+      rd_failed_maybe_sent = 0;
       dbid_map.delete();
       faults.delete();
       fault_maybe = 0;
@@ -530,6 +556,8 @@ package clb_ref_pkg;
       clb_burst t;
       clb_line l;
       int n;
+      bit line_start;
+      bit line_end;
       if (!r_wait.exists(id) || r_wait[id].size() == 0) begin
         err($sformatf("R beat on id %0h with no read outstanding", id));
         return;
@@ -540,21 +568,20 @@ package clb_ref_pkg;
       n = t.next_beat++;
       n_r_beats++;
       l = t.lines[t.beat_line[n]];
+      line_start = (n == 0 || t.beat_line[n - 1] != t.beat_line[n]);
+      line_end = (n == t.len || t.beat_line[n + 1] != t.beat_line[n]);
       if (last != (n == t.len))
         err($sformatf("RLAST %0b on beat %0d of %0d (id %0h addr %0h)", last, n, t.len + 1, id, t.addr));
 
       // Response of the line
-      if (resp == 2'b00) begin
-        if (!l.can_pass || l.home_err)
-          err($sformatf("RRESP OKAY on a line that fails (id %0h line %0h beat %0d)", id, l.line, n));
-      end else if (resp == 2'b10) begin
-        if (!l.can_fail && !l.home_err)
-          err($sformatf("RRESP SLVERR on a passing line (id %0h line %0h beat %0d)", id, l.line, n));
-      end else begin
-        err($sformatf("RRESP %0d is never returned (id %0h)", resp, id));
-      end
+      if (resp != 2'b00 && resp != 2'b10) err($sformatf("RRESP %0d is never returned (id %0h)", resp, id));
+      if (line_start) start_read_line(l, resp);
+      else if (resp != l.resp)
+        err($sformatf("RRESP changes from %0d to %0d inside line %0h of id %0h", l.resp, resp, l.line, id));
+      if (resp == 2'b00 && !l.can_pass)
+        err($sformatf("RRESP OKAY on a line that fails its check (id %0h line %0h beat %0d)", id, l.line, n));
 
-      // Data of the active lanes
+      // Data of the active lanes against the image
       for (int k = 0; k < data_bytes; k++) begin
         bit [40:0] a;
         byte_t v;
@@ -562,11 +589,8 @@ package clb_ref_pkg;
         a = beat_byte_lane(t, n, k);
         if (a[40]) continue;
         v = data[8*k+:8];
-        if (resp == 2'b10) begin
-          if (!l.home_err && v != 0) begin
-            err($sformatf("nonzero data %02h on a failing line (id %0h addr %0h)", v, id, a[39:0]));
-            break;
-          end
+        if (resp != 2'b00) begin
+          if (v != 0) l.zero_data = 0;
           continue;
         end
         ok = (v == l.exp[a[5:0]]);
@@ -582,14 +606,142 @@ package clb_ref_pkg;
         end
       end
 
+      // Data against the read requests of the line
+      match_read_beat(t, n, l, data, resp);
+      if (line_end) finish_read_line(t, l);
+
       // Beats of one line leave back to back
-      if (n == t.len || t.beat_line[n + 1] != t.beat_line[n]) r_lock = null;
+      if (line_end) r_lock = null;
       else r_lock = t;
 
       if (n == t.len) begin
         void'(r_wait[id].pop_front());
         retire(t);
       end
+    endfunction
+
+    function string read_key(bit [33:0] line, bit [2:0] tag, bit [2:0] master, bit non_secure);
+      return $sformatf("%09h_%0d_%0d_%0d", line, tag, master, non_secure);
+    endfunction
+
+    // Every request of the line's key and an allowed opcode may have served it
+    function void start_read_line(clb_line l, bit [1:0] resp);
+      string key;
+      l.resp = resp;
+      l.zero_data = 1;
+      l.no_match = 0;
+      l.cands.delete();
+      if (!l.can_pass) return;
+      key = read_key(l.line, l.tag, l.master, l.non_secure);
+      if (!rd_pool.exists(key)) return;
+      foreach (rd_pool[key][i]) begin
+        clb_read_txn c;
+        c = rd_pool[key][i];
+        if (l.op_mask[c.op] && (c.owner == null || c.owner.cands.size() > 1)) l.cands.push_back(c);
+      end
+    endfunction
+
+    // Keep the requests whose returned data and error fit this beat
+    function void match_read_beat(clb_burst t, int n, clb_line l, bit [255:0] data, bit [1:0] resp);
+      clb_read_txn keep[$];
+      foreach (l.cands[i]) begin
+        clb_read_txn c;
+        bit fits;
+        c = l.cands[i];
+        fits = (c.err == (resp != 2'b00));
+        if (fits && resp == 2'b00) begin
+          for (int k = 0; k < data_bytes; k++) begin
+            bit [40:0] a;
+            a = beat_byte_lane(t, n, k);
+            if (a[40]) continue;
+            if (!c.got[a[5:0]] || c.data[a[5:0]] != data[8*k+:8]) fits = 0;
+          end
+        end
+        if (fits) keep.push_back(c);
+      end
+      l.cands = keep;
+      if (resp == 2'b00 && l.can_pass && keep.size() == 0 && !l.no_match) begin
+        l.no_match = 1;
+        err($sformatf("R data of id %0h line %0h beat %0d matches the data of no read request of the line", t.id,
+                      l.line, n));
+      end
+    endfunction
+
+    // Give the line one request of its own, moving earlier lines to other fitting requests if needed
+    function bit assign_read(clb_line l, ref clb_read_txn seen[$]);
+      foreach (l.cands[i]) begin
+        clb_read_txn c;
+        bit visited;
+        c = l.cands[i];
+        visited = 0;
+        foreach (seen[j]) if (seen[j] == c) visited = 1;
+        if (visited) continue;
+        seen.push_back(c);
+        if (c.owner == null || assign_read(c.owner, seen)) begin
+          c.owner = l;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void finish_read_line(clb_burst t, clb_line l);
+      clb_read_txn seen[$];
+      l.finished = 1;
+      if (l.resp != 2'b00 && l.can_fail && l.zero_data) begin
+        // Failed its check, so nothing was sent, unless it could also pass and came back with an error
+        if (l.can_pass && l.cands.size() > 0) rd_failed_maybe_sent++;
+        return;
+      end
+      if (l.resp != 2'b00 && !l.can_pass) begin
+        err($sformatf("nonzero data on a failing line (id %0h line %0h)", t.id, l.line));
+        return;
+      end
+      if (l.no_match) return;
+      if (l.cands.size() == 0 || !assign_read(l, seen)) begin
+        err($sformatf("%s on id %0h line %0h has no read request left that returned it",
+                      l.resp == 2'b00 ? "read data" : "RRESP SLVERR", t.id, l.line));
+        return;
+      end
+      l.sent = 1;
+      prune_reads(read_key(l.line, l.tag, l.master, l.non_secure));
+    endfunction
+
+    // Forget the requests of a key once every read of it has returned
+    function void prune_reads(string key);
+      if (!rd_pool.exists(key)) return;
+      foreach (rd_pool[key][i]) if (rd_pool[key][i].owner == null) return;
+      foreach (all_lines[i]) begin
+        clb_line l;
+        l = all_lines[i];
+        if (!l.is_write && !l.finished && read_key(l.line, l.tag, l.master, l.non_secure) == key) return;
+      end
+      rd_pool.delete(key);
+    endfunction
+
+    // A read that may still be waiting to send its request
+    function bit read_maybe_unsent(clb_line l);
+      string key;
+      int lines;
+      int open;
+      if (l.sent || l.finished) return 0;
+      key = read_key(l.line, l.tag, l.master, l.non_secure);
+      lines = 0;
+      open = 0;
+      foreach (all_lines[i])
+        if (!all_lines[i].is_write && !all_lines[i].finished &&
+            read_key(all_lines[i].line, all_lines[i].tag, all_lines[i].master, all_lines[i].non_secure) == key)
+          lines++;
+      if (rd_pool.exists(key)) foreach (rd_pool[key][i]) if (rd_pool[key][i].owner == null) open++;
+      return open < lines;
+    endfunction
+
+    // Read requests still without a read, checked once the traffic is done
+    function int unreturned_reads();
+      int n;
+      n = 0;
+      foreach (rd_pool[key]) foreach (rd_pool[key][i]) if (rd_pool[key][i].owner == null) n++;
+      return n - rd_failed_maybe_sent;
     endfunction
 
     // B response
@@ -654,6 +806,11 @@ package clb_ref_pkg;
       if (int'(txn_id[6:0]) >= (is_write ? num_wr : num_rd))
         err($sformatf("TXREQ txn_id %0h index out of range", txn_id));
 
+      if (!is_write) begin
+        read_request(op, txn_id, line, tag, master, non_secure, allow_retry);
+        return;
+      end
+
       // A re-sent request keeps its transaction
       if (!allow_retry && txn_map.exists(txn_id)) begin
         hit = txn_map[txn_id];
@@ -691,6 +848,52 @@ package clb_ref_pkg;
       txn_map[txn_id] = hit;
     endfunction
 
+    // Read request: open a transaction for every read line it can serve
+    function void read_request(bit [2:0] op, bit [7:0] txn_id, bit [33:0] line, bit [2:0] tag, bit [2:0] master,
+                               bit non_secure, bit allow_retry);
+      clb_read_txn c;
+      string key;
+      int lines;
+      int open;
+      bit op_ok;
+      key = read_key(line, tag, master, non_secure);
+      if (!allow_retry) begin
+        if (!rd_live.exists(txn_id) || rd_live[txn_id].key != key || rd_live[txn_id].op != op)
+          err($sformatf("re-sent read TXREQ txn %0h differs from its first request", txn_id));
+        return;
+      end
+
+      // Count the reads of this line and attributes that are still waiting for their data
+      lines = 0;
+      op_ok = 0;
+      foreach (all_lines[i]) begin
+        clb_line l;
+        l = all_lines[i];
+        if (l.is_write || l.finished || !l.can_pass || l.line != line) continue;
+        if (l.tag != tag || l.master != master || l.non_secure != non_secure) continue;
+        lines++;
+        if (l.op_mask[op]) op_ok = 1;
+      end
+      open = 1;
+      if (rd_pool.exists(key)) foreach (rd_pool[key][i]) if (rd_pool[key][i].owner == null) open++;
+      if (lines == 0) begin
+        err($sformatf("read TXREQ op %0d line %0h tag %0d master %0d ns %0b matches no passing read", op, line, tag,
+                      master, non_secure));
+        return;
+      end
+      if (!op_ok) err($sformatf("read TXREQ line %0h op %0d fits the op mask of no waiting read", line, op));
+      if (open > lines)
+        err($sformatf("read TXREQ txn %0h is request %0d for line %0h, which only %0d reads wait for", txn_id, open,
+                      line, lines));
+      c = new();
+      c.txn_id = txn_id;
+      c.op = op;
+      c.key = key;
+      rd_live[txn_id] = c;
+      rd_pool[key].push_back(c);
+      n_req++;
+    endfunction
+
     // RXRSP flit
     function void rxrsp(bit [1:0] kind, bit cls, bit [7:0] txn_id, bit [7:0] dbid, bit error);
       if (!txn_map.exists(txn_id)) return;
@@ -701,9 +904,19 @@ package clb_ref_pkg;
       end
     endfunction
 
-    // RXDAT flit
-    function void rxdat(bit [7:0] txn_id, bit error);
-      if (txn_map.exists(txn_id) && error) txn_map[txn_id].home_err = 1;
+    // RXDAT flit, as the home sent it
+    function void rxdat(bit [7:0] txn_id, int beat, bit error, bit [255:0] data);
+      clb_read_txn c;
+      if (!rd_live.exists(txn_id)) return;
+      c = rd_live[txn_id];
+      c.err |= error;
+      for (int k = 0; k < data_bytes; k++) begin
+        int b;
+        b = beat * data_bytes + k;
+        if (b >= LINE_BYTES) break;
+        c.data[b] = data[8*k+:8];
+        c.got[b] = 1;
+      end
     endfunction
 
     // TXRSP CompAck
@@ -803,7 +1016,7 @@ package clb_ref_pkg;
         end
 
         // A strong read not yet requested may still be split after a change to weak mode
-        if (!l.is_write && l.strong_mode && !l.sent && !pending_strong) unorder_read(l);
+        if (!l.is_write && l.strong_mode && read_maybe_unsent(l) && !pending_strong) unorder_read(l);
         if (active_strong != pending_strong) l.mode_known = 0;
       end
     endfunction

@@ -71,7 +71,7 @@
           model.rxrsp(2'(rxrsp[lane].kind), 1'(rxrsp[lane].cls), rxrsp[lane].txn_id, rxrsp[lane].dbid,
                       rxrsp[lane].err);
       end
-      if (rxdat_valid) model.rxdat(rxdat.txn_id, rxdat.err);
+      if (rxdat_valid) model.rxdat(rxdat.txn_id, int'(rxdat.beat), rxdat.err, 256'(rxdat_data));
       if (txrsp_valid) model.compack(txrsp.dbid);
 
       // Observations at the home
@@ -139,6 +139,8 @@
   // Checks at the end of every test
   task automatic end_checks();
     if (model.outstanding != 0) tb_error($sformatf("%0d bursts still without a response", model.outstanding));
+    if (model.unreturned_reads() > 0)
+      tb_error($sformatf("%0d read requests were never returned on R", model.unreturned_reads()));
     check_memory();
     if (rst_n) check_fault_record();
     $display("[%0d] checked: %0d R beats, %0d B responses, %0d requests, %0d observed writes, %0d failing lines",
