@@ -239,15 +239,78 @@
     wait_idle();
   endtask
 
+  // Read part or all of one line: a full line, a narrow INCR inside it, or FIXED beats on it
+  task automatic read_in_line(input bit [7:0] id, input bit [39:0] line_addr, input bit [2:0] prot,
+                              input bit [5:0] usr);
+    case ($urandom % 4)
+      0, 1: read_lines(id, line_addr, 1, prot, usr);
+      2: axi_read(id, line_addr + 40'(4 * ($urandom % 8)), 7, 2, 1, prot, usr);
+      default: axi_read(id, line_addr + 40'(8 * ($urandom % 8)), $urandom % 4, 3, 0, prot, usr);
+    endcase
+  endtask
+
+  // Several masters read the first lines of the random windows at once, and now and then a write
+  // lands on such a line. A weak-mode write keeps to its window's own ID, as in random_traffic.
+  task automatic shared_line_reads(input int count, input int ids, input bit shared_writes);
+    for (int i = 0; i < count; i++) begin
+      bit [39:0] line_addr;
+      int win;
+      int readers;
+      win = $urandom % ids;
+      line_addr = 40'h00_2000_0000 + 40'(win) * 40'h4000 + 40'($urandom % 4) * 40'h40;
+      readers = 2 + $urandom % 7;
+      for (int r = 0; r < readers; r++) begin
+        if ($urandom % 8 == 0)
+          write_rand(8'(shared_writes ? $urandom % ids : win), line_addr, BEATS_PER_LINE - 1, MAX_SIZE, 1, PROT_SEC,
+                     6'h0, 1);
+        read_in_line(8'($urandom % ids), line_addr, $urandom % 8, user($urandom % 8, 7));
+      end
+      repeat ($urandom % 40) @(posedge clk);
+    end
+  endtask
+
+  // Count read requests sent while another read of their line waited for its data
+  function automatic int read_overlaps(longint after);
+    int open[bit [33:0]];
+    int hits;
+    int r;
+    hits = 0;
+    r = 0;
+    foreach (u_home.req_log[i]) begin
+      bit [33:0] line;
+      if (u_home.req_log[i].cycle < after || op_is_write(u_home.req_log[i].op) || !u_home.req_log[i].allow_retry)
+        continue;
+      while (r < u_home.read_log.size() && u_home.read_log[r].cycle < u_home.req_log[i].cycle) begin
+        if (u_home.read_log[r].cycle >= after && open.exists(u_home.read_log[r].line)) open[u_home.read_log[r].line]--;
+        r++;
+      end
+      line = u_home.req_log[i].line;
+      if (!open.exists(line)) open[line] = 0;
+      if (open[line] > 0) hits++;
+      open[line]++;
+    end
+    return hits;
+  endfunction
+
+  // Random traffic from independent sources, then a read-back of every window
   task automatic test_random(input bit strong_mode, input int count);
+    longint start;
+    int overlaps;
     if (strong_mode) set_strong(1);
     u_home.set_grant_latency(5, 60);
     u_home.set_comp_latency(1, 20);
     u_home.set_retry(10, 4, 12, 8, 24);
     set_gaps(20, 20, 20);
     set_backpressure(20, 20);
-    random_traffic(count, 8, strong_mode, 10);
+    start = cycle;
+    fork
+      random_traffic(count, 8, strong_mode, 10);
+      shared_line_reads(count / 8, 8, strong_mode);
+    join
     wait_idle();
+    overlaps = read_overlaps(start);
+    $display("[%0d] random: %0d read requests met another read of their line", cycle, overlaps);
+    if (overlaps == 0) tb_error("random: no two reads of one line were in flight together");
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
 
@@ -255,6 +318,72 @@
     for (int w = 0; w < 8; w++) axi_read(8'(w), 40'h00_2000_0000 + 40'(w) * 40'h4000, 255, MAX_SIZE - 1, 1,
                                          PROT_SEC, 6'h7);
     wait_idle();
+  endtask
+
+  // Largest number of read requests to one line that waited for their data at the same time
+  function automatic int same_line_overlap(bit [39:0] line_addr, longint after);
+    int open;
+    int most;
+    int r;
+    open = 0;
+    most = 0;
+    r = 0;
+    foreach (u_home.req_log[i]) begin
+      if (u_home.req_log[i].cycle < after || op_is_write(u_home.req_log[i].op) || !u_home.req_log[i].allow_retry ||
+          u_home.req_log[i].line != line_addr[39:6]) continue;
+      while (r < u_home.read_log.size() && u_home.read_log[r].cycle < u_home.req_log[i].cycle) begin
+        if (u_home.read_log[r].cycle >= after && u_home.read_log[r].line == line_addr[39:6]) open--;
+        r++;
+      end
+      open++;
+      if (open > most) most = open;
+    end
+    return most;
+  endfunction
+
+  // Reads of one line on all eight IDs from several masters, with or without a write to it in flight
+  task automatic same_line_round(input bit [39:0] line_addr, input bit with_write);
+    int ids[8];
+    longint start;
+    int overlap;
+    foreach (ids[k]) ids[k] = k;
+    ids.shuffle();
+    start = cycle;
+    foreach (ids[k]) begin
+      bit [5:0] usr;
+      usr = user(k % 3, 0);
+      if (with_write && k == 3) write_rand(8'h10, line_addr, BEATS_PER_LINE - 1, MAX_SIZE, 1, PROT_SEC, 6'h0, 1);
+      case (k % 4)
+        0: read_lines(8'(ids[k]), line_addr, 1, PROT_SEC, usr);
+        1: read_in_line(8'(ids[k]), line_addr, PROT_SEC, usr);
+        2: axi_read(8'(ids[k]), line_addr + 40'(DATA_BYTES), 2 * BEATS_PER_LINE - 1, MAX_SIZE, 2, PROT_SEC, usr);
+        default: axi_read(8'(ids[k]), line_addr + 40'h8, BEATS_PER_LINE, 3, 0, PROT_SEC, usr);
+      endcase
+    end
+    wait_idle();
+    overlap = same_line_overlap(line_addr, start);
+    $display("[%0d] same line: %0d reads of line %010h in flight at most, %s", cycle, overlap, line_addr,
+             with_write ? "with a write" : "no write");
+    if (overlap < 2) tb_error($sformatf("same line: reads of line %010h never overlapped", line_addr));
+  endtask
+
+  task automatic test_same_line_reads();
+    bit [39:0] base;
+    base = 40'h00_5000_0000;
+    u_home.set_grant_latency(20, 80);
+    u_home.set_comp_latency(1, 10);
+    u_home.set_retry(15, 4, 12, 8, 24);
+    set_backpressure(20, 20);
+    for (int mode = 0; mode < 2; mode++) begin
+      if (mode == 1) set_strong(1);
+      for (int round = 0; round < 8; round++) begin
+        bit [39:0] line_addr;
+        line_addr = base + 40'(mode) * 40'h10000 + 40'(round) * 40'h1000;
+        $display("[%0d] same line: %s mode, round %0d", cycle, mode ? "strong" : "weak", round);
+        same_line_round(line_addr, round % 2);
+      end
+    end
+    set_strong(0);
   endtask
 
   // Failing checks of every kind
@@ -909,6 +1038,7 @@
       "test_random": test_random(0, 400);
       "test_random_strong": test_random(1, 400);
       "test_random_init": test_random(0, 100);
+      "test_same_line_reads": test_same_line_reads();
       "test_check_fail": test_check_fail();
       "test_overlap": test_overlap();
       "test_reset_traffic": test_reset_traffic();
