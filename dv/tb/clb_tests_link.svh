@@ -299,7 +299,7 @@
       lines = $urandom_range(1, 3);
       if (kind < 4) link_write(8'(16 + kind), link_addr(64 + line), lines);
       else if (kind < 7) link_write_partial(8'(16 + kind - 4), link_addr(64 + line), lines);
-      else link_read(8'(32 + kind % 2), link_addr(64 + (line & ~1) + kind % 2), 1);
+      else link_read(8'(32 + kind % 2), link_addr(64 + line), 1);
       bursts++;
       if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 20)) @(posedge clk);
     end
@@ -321,11 +321,10 @@
     u_home.set_credits(1, 1, 1);
     u_home.set_error_range(1'b1, link_addr(64), link_addr(68));
     u_home.set_error_range(1'b0, link_addr(300), link_addr(420));
-    $display("[%0d] link: one credit per channel, 50%% retries, write errors on 4 of 24 lines, read errors on own lines",
+    $display("[%0d] link: one credit per channel, 50%% retries, write errors on 4 of 24 lines, read errors on 8 shared lines",
              cycle);
 
-    // Give each read id its own lines and failing reads lines read once only, because the model cannot
-    // tell apart two reads of one line from different ids
+    // Reads of both ids share lines, the failing lines included
     for (int n = 0; n < 120; n++) begin
       int kind;
       int line;
@@ -333,8 +332,8 @@
       line = $urandom_range(0, 23);
       if (kind < 3) link_write(8'(16 + kind), link_addr(64 + line), $urandom_range(1, 2));
       else if (kind < 4) link_write_partial(8'h13, link_addr(64 + line), 1);
-      else if (kind < 6) link_read(8'(32 + kind % 2), link_addr(64 + (line & ~1) + kind % 2), 1);
-      else link_read(8'h22, link_addr(300 + n), 1);
+      else if (kind < 6) link_read(8'(32 + kind % 2), link_addr(64 + line), 1);
+      else link_read(8'(32 + n % 2), link_addr(300 + line % 8), 1);
     end
     wait_idle();
     u_home.set_error_range(1'b1, 40'd0, 40'd0);
