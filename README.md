@@ -98,10 +98,8 @@ slack moves by tens of picoseconds from one RTL change to the next. No layout ha
   arrive over four cycles.
 - Line and branch coverage, the formal proofs and the layout (`make pnr`, equivalence of the routed
   netlist, gate-level simulation) are not built yet.
-- The reference model ties link transactions to AXI reads by line address, so random tests keep two
-  outstanding reads of one line on different IDs apart.
-- A home that breaks the rule that the flits of one read are not interleaved with another read's
-  leaves that read waiting for ever. The bridge flags the stray flit as a link error but does not
-  recover.
+- A home that interleaves the flits of two reads leaves one of them outstanding until reset, as the
+  specification states. The ports behave that way, but an assertion in the read tracker fires on the
+  stray flit, so `test_link_err_interleave` is listed as a known failure.
 - Synthesis warns that the read index of a FIFO whose depth is not a power of two can pass the end of
   its array. The pointer wraps at the depth, so it never does.
