@@ -704,6 +704,8 @@
     addr[1] = addr[0] + 40'h40;
     id = '{8'h38, 8'h39};
     $display("[%0d] link err: the home interleaves the flits of two reads (ids %02h and %02h)", cycle, id[0], id[1]);
+    reg_read(12'h010, v);
+    if (v[1]) tb_error($sformatf("link err interleave: STATUS %08h has LINK_ERR before the case", v));
     first = ext_r_log.size();
     flits = u_home.read_log.size();
     u_home.interleave_reads(1);
