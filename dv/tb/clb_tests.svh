@@ -239,15 +239,78 @@
     wait_idle();
   endtask
 
+  // Read part or all of one line: a full line, a narrow INCR inside it, or FIXED beats on it
+  task automatic read_in_line(input bit [7:0] id, input bit [39:0] line_addr, input bit [2:0] prot,
+                              input bit [5:0] usr);
+    case ($urandom % 4)
+      0, 1: read_lines(id, line_addr, 1, prot, usr);
+      2: axi_read(id, line_addr + 40'(4 * ($urandom % 8)), 7, 2, 1, prot, usr);
+      default: axi_read(id, line_addr + 40'(8 * ($urandom % 8)), $urandom % 4, 3, 0, prot, usr);
+    endcase
+  endtask
+
+  // Several masters read the first lines of the random windows at once, and now and then a write
+  // lands on such a line. A weak-mode write keeps to its window's own ID, as in random_traffic.
+  task automatic shared_line_reads(input int count, input int ids, input bit shared_writes);
+    for (int i = 0; i < count; i++) begin
+      bit [39:0] line_addr;
+      int win;
+      int readers;
+      win = $urandom % ids;
+      line_addr = 40'h00_2000_0000 + 40'(win) * 40'h4000 + 40'($urandom % 4) * 40'h40;
+      readers = 2 + $urandom % 7;
+      for (int r = 0; r < readers; r++) begin
+        if ($urandom % 8 == 0)
+          write_rand(8'(shared_writes ? $urandom % ids : win), line_addr, BEATS_PER_LINE - 1, MAX_SIZE, 1, PROT_SEC,
+                     6'h0, 1);
+        read_in_line(8'($urandom % ids), line_addr, $urandom % 8, user($urandom % 8, 7));
+      end
+      repeat ($urandom % 40) @(posedge clk);
+    end
+  endtask
+
+  // Count read requests sent while another read of their line waited for its data
+  function automatic int read_overlaps(longint after);
+    int open[bit [33:0]];
+    int hits;
+    int r;
+    hits = 0;
+    r = 0;
+    foreach (u_home.req_log[i]) begin
+      bit [33:0] line;
+      if (u_home.req_log[i].cycle < after || op_is_write(u_home.req_log[i].op) || !u_home.req_log[i].allow_retry)
+        continue;
+      while (r < u_home.read_log.size() && u_home.read_log[r].cycle < u_home.req_log[i].cycle) begin
+        if (u_home.read_log[r].cycle >= after && open.exists(u_home.read_log[r].line)) open[u_home.read_log[r].line]--;
+        r++;
+      end
+      line = u_home.req_log[i].line;
+      if (!open.exists(line)) open[line] = 0;
+      if (open[line] > 0) hits++;
+      open[line]++;
+    end
+    return hits;
+  endfunction
+
+  // Random traffic from independent sources, then a read-back of every window
   task automatic test_random(input bit strong_mode, input int count);
+    longint start;
+    int overlaps;
     if (strong_mode) set_strong(1);
     u_home.set_grant_latency(5, 60);
     u_home.set_comp_latency(1, 20);
     u_home.set_retry(10, 4, 12, 8, 24);
     set_gaps(20, 20, 20);
     set_backpressure(20, 20);
-    random_traffic(count, 8, strong_mode, 10);
+    start = cycle;
+    fork
+      random_traffic(count, 8, strong_mode, 10);
+      shared_line_reads(count / 8, 8, strong_mode);
+    join
     wait_idle();
+    overlaps = read_overlaps(start);
+    $display("[%0d] random: %0d read requests met another read of their line", cycle, overlaps);
+    if (overlaps == 0) tb_error("random: no two reads of one line were in flight together");
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
 
@@ -255,6 +318,72 @@
     for (int w = 0; w < 8; w++) axi_read(8'(w), 40'h00_2000_0000 + 40'(w) * 40'h4000, 255, MAX_SIZE - 1, 1,
                                          PROT_SEC, 6'h7);
     wait_idle();
+  endtask
+
+  // Largest number of read requests to one line that waited for their data at the same time
+  function automatic int same_line_overlap(bit [39:0] line_addr, longint after);
+    int open;
+    int most;
+    int r;
+    open = 0;
+    most = 0;
+    r = 0;
+    foreach (u_home.req_log[i]) begin
+      if (u_home.req_log[i].cycle < after || op_is_write(u_home.req_log[i].op) || !u_home.req_log[i].allow_retry ||
+          u_home.req_log[i].line != line_addr[39:6]) continue;
+      while (r < u_home.read_log.size() && u_home.read_log[r].cycle < u_home.req_log[i].cycle) begin
+        if (u_home.read_log[r].cycle >= after && u_home.read_log[r].line == line_addr[39:6]) open--;
+        r++;
+      end
+      open++;
+      if (open > most) most = open;
+    end
+    return most;
+  endfunction
+
+  // Reads of one line on all eight IDs from several masters, with or without a write to it in flight
+  task automatic same_line_round(input bit [39:0] line_addr, input bit with_write);
+    int ids[8];
+    longint start;
+    int overlap;
+    foreach (ids[k]) ids[k] = k;
+    ids.shuffle();
+    start = cycle;
+    foreach (ids[k]) begin
+      bit [5:0] usr;
+      usr = user(k % 3, 0);
+      if (with_write && k == 3) write_rand(8'h10, line_addr, BEATS_PER_LINE - 1, MAX_SIZE, 1, PROT_SEC, 6'h0, 1);
+      case (k % 4)
+        0: read_lines(8'(ids[k]), line_addr, 1, PROT_SEC, usr);
+        1: read_in_line(8'(ids[k]), line_addr, PROT_SEC, usr);
+        2: axi_read(8'(ids[k]), line_addr + 40'(DATA_BYTES), 2 * BEATS_PER_LINE - 1, MAX_SIZE, 2, PROT_SEC, usr);
+        default: axi_read(8'(ids[k]), line_addr + 40'h8, BEATS_PER_LINE, 3, 0, PROT_SEC, usr);
+      endcase
+    end
+    wait_idle();
+    overlap = same_line_overlap(line_addr, start);
+    $display("[%0d] same line: %0d reads of line %010h in flight at most, %s", cycle, overlap, line_addr,
+             with_write ? "with a write" : "no write");
+    if (overlap < 2) tb_error($sformatf("same line: reads of line %010h never overlapped", line_addr));
+  endtask
+
+  task automatic test_same_line_reads();
+    bit [39:0] base;
+    base = 40'h00_5000_0000;
+    u_home.set_grant_latency(20, 80);
+    u_home.set_comp_latency(1, 10);
+    u_home.set_retry(15, 4, 12, 8, 24);
+    set_backpressure(20, 20);
+    for (int mode = 0; mode < 2; mode++) begin
+      if (mode == 1) set_strong(1);
+      for (int round = 0; round < 8; round++) begin
+        bit [39:0] line_addr;
+        line_addr = base + 40'(mode) * 40'h10000 + 40'(round) * 40'h1000;
+        $display("[%0d] same line: %s mode, round %0d", cycle, mode ? "strong" : "weak", round);
+        same_line_round(line_addr, round % 2);
+      end
+    end
+    set_strong(0);
   endtask
 
   // Failing checks of every kind
@@ -769,8 +898,8 @@
     copy_engine(40'h00_3500_3000, 40'h00_3600_3000, 1, NUM_WR);
   endtask
 
-  // R1: a strong read of a line whose write waits for a tracker sees it; two FIXED beats to one line
-  task automatic test_r1();
+  // A strong read of a line whose write waits for a tracker sees it; two FIXED beats to one line
+  task automatic test_strong_read_write_waiting();
     bit [39:0] a;
     a = 40'h00_3700_0000;
     u_home.set_grant_latency(30, 60);
@@ -786,8 +915,8 @@
     wait_idle();
   endtask
 
-  // R2: a strong read waiting for a read tracker while its write is acknowledged must not hang
-  task automatic test_r2();
+  // A strong read waiting for a read tracker while its write is acknowledged must not hang
+  task automatic test_strong_read_tracker_wait();
     bit [39:0] a;
     a = 40'h00_3800_0000;
     u_home.set_grant_latency(40, 80);
@@ -799,16 +928,16 @@
     wait_idle();
   endtask
 
-  // R3: back-to-back single-line reads of one ID with RREADY high
-  task automatic test_r3();
+  // Back-to-back single-line reads of one ID with RREADY high
+  task automatic test_reads_back_to_back();
     home_fast();
     u_home.set_grant_latency(1, 3);
     for (int i = 0; i < 64; i++) read_lines(8'h3, 40'h00_3900_0000 + 40'(i) * 40'h40, 1, PROT_SEC, 6'h0);
     wait_idle();
   endtask
 
-  // R4: a failing and a zero-strobe write to L, then a write and a strong read of L
-  task automatic test_r4();
+  // A failing and a zero-strobe write to L, then a write and a strong read of L
+  task automatic test_failing_and_empty_write_release();
     bit [39:0] a;
     a = 40'h00_3A00_0000;
     home_fast();
@@ -822,8 +951,8 @@
     wait_idle();
   endtask
 
-  // R7: a two-line burst on an idle ID whose first line fails gives SLVERR
-  task automatic test_r7();
+  // A two-line burst on an idle ID whose first line fails gives SLVERR
+  task automatic test_burst_first_line_fails();
     bit [39:0] a;
     a = 40'h00_3B00_0000;
     home_fast();
@@ -835,8 +964,8 @@
     wait_idle();
   endtask
 
-  // R12: a failing write gives no BVALID before its last W beat
-  task automatic test_r12();
+  // A failing write gives no BVALID before its last W beat
+  task automatic test_failing_write_b_after_w();
     bit [39:0] a;
     a = 40'h00_3C00_0000;
     home_fast();
@@ -857,8 +986,8 @@
     return int'(r_cycles[$] - r_cycles[0]) + 1 - r_cycles.size();
   endfunction
 
-  // R13: read data every cycle from back-to-back reads
-  task automatic test_r13();
+  // Read data every cycle from back-to-back reads
+  task automatic test_read_data_rate();
     int bubbles;
     u_home.set_trackers(128);
     u_home.set_grant_latency(20, 20);
@@ -870,13 +999,13 @@
     for (int i = 0; i < 32; i++) read_lines(8'(i % 8), 40'h00_3D00_0000 + 40'(i) * 40'h100, 4, PROT_SEC, 6'h0);
     wait_idle();
     bubbles = r_bubbles();
-    $display("r13: %0d beats, %0d idle cycles between the first and last beat", r_cycles.size(), bubbles);
-    $display("r13: %0d requests from cycle %0d to %0d", txreq_cycles.size(), txreq_cycles[0], txreq_cycles[$]);
+    $display("read data rate: %0d beats, %0d idle cycles between the first and last beat", r_cycles.size(), bubbles);
+    $display("read data rate: %0d requests from cycle %0d to %0d", txreq_cycles.size(), txreq_cycles[0], txreq_cycles[$]);
     if (bubbles < 0 || bubbles > 8) tb_error($sformatf("read data had %0d bubbles beyond the credit loop", bubbles));
   endtask
 
-  // R14: one ID streaming several lines returns its beats without a gap
-  task automatic test_r14();
+  // One ID streaming several lines returns its beats without a gap
+  task automatic test_read_stream_no_gap();
     int bubbles;
     u_home.set_trackers(128);
     u_home.set_grant_latency(20, 20);
@@ -887,7 +1016,7 @@
     read_lines(8'h4, 40'h00_3E00_0000, 16, PROT_SEC, 6'h0);
     wait_idle();
     bubbles = r_bubbles();
-    $display("r14: %0d beats, %0d gaps", r_cycles.size(), bubbles);
+    $display("read stream: %0d beats, %0d gaps", r_cycles.size(), bubbles);
     if (bubbles != 0) tb_error($sformatf("one ID streaming 16 lines had %0d gaps", bubbles));
   endtask
 
@@ -909,6 +1038,7 @@
       "test_random": test_random(0, 400);
       "test_random_strong": test_random(1, 400);
       "test_random_init": test_random(0, 100);
+      "test_same_line_reads": test_same_line_reads();
       "test_check_fail": test_check_fail();
       "test_overlap": test_overlap();
       "test_reset_traffic": test_reset_traffic();
@@ -919,15 +1049,15 @@
       "test_commit_mode": test_commit_mode();
       "test_wrap_regions": test_wrap_regions();
       "test_copy_engine": test_copy_engine();
-      "test_r1": test_r1();
-      "test_r2": test_r2();
-      "test_r3": test_r3();
-      "test_r4": test_r4();
-      "test_r7": test_r7();
-      "test_r9": test_latency(0, 1);
-      "test_r12": test_r12();
-      "test_r13": test_r13();
-      "test_r14": test_r14();
+      "test_strong_read_write_waiting": test_strong_read_write_waiting();
+      "test_strong_read_tracker_wait": test_strong_read_tracker_wait();
+      "test_reads_back_to_back": test_reads_back_to_back();
+      "test_failing_and_empty_write_release": test_failing_and_empty_write_release();
+      "test_burst_first_line_fails": test_burst_first_line_fails();
+      "test_write_latency": test_latency(0, 1);
+      "test_failing_write_b_after_w": test_failing_write_b_after_w();
+      "test_read_data_rate": test_read_data_rate();
+      "test_read_stream_no_gap": test_read_stream_no_gap();
       default: found = 0;
     endcase
   endtask
