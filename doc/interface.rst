@@ -405,8 +405,9 @@ that was not sent).
 Read data that breaks into the packet of another read is handled the same way. While the flits of one
 line are arriving, a flit with another transaction ID is dropped as stray, its RXDAT credit is
 returned and LINK_ERR is set. The line under way completes normally. The read whose flit was stray
-never receives its line, because its later flits are dropped as well, and it stays outstanding until
-the next reset. A reset is the only way to recover it.
+never receives its line, because a flit is taken only as the next beat of its packet (beat 0 when no
+packet is open), so its later flits are dropped as well. It stays outstanding until the next reset,
+which is the only way to recover it. Reads of other transactions go on normally.
 
 Requests that meet
 ------------------

@@ -81,6 +81,7 @@ module clb_rd_receive
   logic                  pkt_open;
   logic [RD_IDX_W-1:0]   pkt_idx;
   logic                  pkt_final;
+  logic [BEAT_NUM_W-1:0] pkt_beat;
   logic                  written;
   logic [RD_IDX_W-1:0]   written_idx;
 
@@ -170,7 +171,8 @@ module clb_rd_receive
 
   assign flit_idx      = i_rxdat.txn_id[RD_IDX_W-1:0];
   assign flit_in_range = (i_rxdat.txn_id[TXN_ID_W-1:RD_IDX_W] == '0) && (32'(flit_idx) < NUM_RD);
-  assign flit_good     = flit_in_range &&
+  // Take a flit only as the next beat of its packet, so a stray flit never opens one
+  assign flit_good     = flit_in_range && (i_rxdat.beat == pkt_beat) &&
                          (pkt_open ? (flit_idx == pkt_idx) : bit_of(i_waiting_data, flit_idx));
   assign flit_fire     = i_rxdat_valid && o_rxdat_ready;
   assign o_rxdat_ready = flit_ready && i_rst_n;
@@ -192,6 +194,7 @@ module clb_rd_receive
     .o_pkt_open        (pkt_open),
     .o_pkt_idx         (pkt_idx),
     .o_pkt_final       (pkt_final),
+    .o_pkt_beat        (pkt_beat),
     .o_line_written    (written),
     .o_line_written_idx(written_idx),
     .o_line_written_err(o_written_err),

@@ -21,6 +21,7 @@ module clb_rd_rob
   output logic                  o_pkt_open,
   output logic [RD_IDX_W-1:0]   o_pkt_idx,
   output logic                  o_pkt_final,
+  output logic [BEAT_NUM_W-1:0] o_pkt_beat,
 
   // Line written to its bank
   output logic                  o_line_written,
@@ -131,6 +132,7 @@ module clb_rd_rob
   assign o_pkt_open  = (asm_count_r != '0);
   assign o_pkt_idx   = asm_idx_r;
   assign o_pkt_final = asm_final;
+  assign o_pkt_beat  = BEAT_NUM_W'(asm_count_r);
 
   // Assembly state
   always_ff @(posedge i_clk) begin

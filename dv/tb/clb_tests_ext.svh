@@ -742,6 +742,19 @@
       tb_error($sformatf("link err interleave: home holds %0d RXDAT credits, expected %0d", u_home.rx_dat_crd,
                          RXDAT_CREDITS));
 
+    // Reads still flow before the reset, on a third line and ID
+    u_home.interleave_reads(0);
+    first = ext_r_log.size();
+    read_lines(8'h3a, addr[1] + 40'h40, 1, PROT_SEC, 6'h0);
+    for (int waited = 0; waited < 5000 && link_err_beats(first, 8'h3a) < BEATS_PER_LINE; waited++) @(posedge clk);
+    value = ext_mem_line(addr[1] + 40'h40);
+    void'(ext_read_line(first, 8'h3a, seen, resp));
+    if (link_err_beats(first, 8'h3a) != BEATS_PER_LINE || resp != EXT_OKAY || seen != value)
+      tb_error($sformatf("link err interleave: read of id 3a after the stray flits returned %0d beats %0h resp %0d, expected %0h",
+                         link_err_beats(first, 8'h3a), seen, resp, value));
+    if (model.outstanding != 1)
+      tb_error($sformatf("link err interleave: %0d reads open after the third read, expected 1", model.outstanding));
+
     // Reset clears the open read and LINK_ERR
     ext_reset(4, 1'b0, ready_seen);
     repeat (4) @(posedge clk);

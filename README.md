@@ -102,6 +102,3 @@ slack moves by tens of picoseconds from one RTL change to the next. No layout ha
   master whose W data depends on a read that reaches the port behind more held reads than there are
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
   states this as a rule for the masters.
-- A home that interleaves the flits of two reads leaves one of them outstanding until reset, as the
-  specification states. The ports behave that way, but an assertion in the read tracker fires on the
-  stray flit, so `test_link_err_interleave` is listed as a known failure.
