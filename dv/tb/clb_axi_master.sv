@@ -37,8 +37,14 @@ module clb_axi_master #(
   output logic [5:0]        o_aruser,
 
   input  logic              i_rvalid,
-  output logic              o_rready
+  output logic              o_rready,
+  input  logic [7:0]        i_rid,
+  input  logic              i_rlast
 );
+
+  // Write waits: none, or a read that is named later with name_wait_read
+  localparam int WAIT_NONE = -1;
+  localparam int WAIT_LATER = -2;
 
   typedef struct {
     logic [7:0]  id;
@@ -72,6 +78,15 @@ module clb_axi_master #(
 
   int unsigned write_seq;
   int unsigned aw_shown;
+  int unsigned aw_done;
+
+  // Read handles count reads in push order; ar_order holds the accepted ones per ID
+  int unsigned read_seq;
+  int unsigned ar_done;
+  int          last_read;
+  int          ar_order[bit [7:0]][$];
+  bit          read_done[int];
+  int          write_wait[int unsigned];
 
   initial begin
     aw_gap = 0;
@@ -82,13 +97,17 @@ module clb_axi_master #(
     w_hold = 0;
     write_seq = 0;
     aw_shown = 0;
+    aw_done = 0;
+    read_seq = 0;
+    ar_done = 0;
+    last_read = WAIT_NONE;
   end
 
-  // Queue one write burst; its W beats follow its AW
+  // Queue one write burst; its W beats follow its AW, and the R data of read wait_read when one is given
   task automatic push_write(input logic [7:0] id, input logic [39:0] addr, input logic [7:0] len,
                             input logic [2:0] size, input logic [1:0] burst, input logic [2:0] prot,
                             input logic [5:0] user, input logic [DATA_W-1:0] data[$],
-                            input logic [STRB_W-1:0] strb[$]);
+                            input logic [STRB_W-1:0] strb[$], input int wait_read = WAIT_NONE);
     addr_beat_t a;
     a.id = id;
     a.addr = addr;
@@ -107,6 +126,7 @@ module clb_axi_master #(
       d.seq = write_seq;
       w_q.push_back(d);
     end
+    if (wait_read != WAIT_NONE) write_wait[write_seq] = wait_read;
     write_seq++;
   endtask
 
@@ -121,9 +141,40 @@ module clb_axi_master #(
     a.burst = burst;
     a.prot = prot;
     a.user = user;
-    a.seq = 0;
+    a.seq = read_seq;
     ar_q.push_back(a);
+    last_read = int'(read_seq);
+    read_seq++;
   endtask
+
+  // Handle of the write pushed last
+  function automatic int last_write();
+    return int'(write_seq) - 1;
+  endfunction
+
+  // Name the read whose R data a write pushed with WAIT_LATER waits for
+  function automatic void name_wait_read(int write_handle, int read_handle);
+    write_wait[write_handle] = read_handle;
+  endfunction
+
+  function automatic bit write_accepted(int handle);
+    return handle < int'(aw_done);
+  endfunction
+
+  function automatic bit read_accepted(int handle);
+    return handle < int'(ar_done);
+  endfunction
+
+  // True once the last R beat of the read has been accepted
+  function automatic bit read_returned(int handle);
+    return read_done.exists(handle);
+  endfunction
+
+  function automatic bit w_released(int unsigned write_handle);
+    if (!write_wait.exists(write_handle)) return 1'b1;
+    if (write_wait[write_handle] == WAIT_LATER) return 1'b0;
+    return read_done.exists(write_wait[write_handle]);
+  endfunction
 
   // Abandon everything queued, as a master does at reset
   function automatic void flush();
@@ -131,6 +182,10 @@ module clb_axi_master #(
     ar_q.delete();
     w_q.delete();
     aw_shown = write_seq;
+    aw_done = write_seq;
+    ar_done = read_seq;
+    ar_order.delete();
+    write_wait.delete();
   endfunction
 
   function automatic bit busy();
@@ -151,6 +206,7 @@ module clb_axi_master #(
       logic wvalid;
       valid = o_awvalid;
       if (o_awvalid && i_awready) begin
+        aw_done = aw_q[0].seq + 1;
         void'(aw_q.pop_front());
         valid = 1'b0;
       end
@@ -172,7 +228,8 @@ module clb_axi_master #(
         void'(w_q.pop_front());
         wvalid = 1'b0;
       end
-      if (!wvalid && w_q.size() != 0 && !w_hold && w_q[0].seq < aw_shown && !roll(w_gap)) begin
+      if (!wvalid && w_q.size() != 0 && !w_hold && w_q[0].seq < aw_shown && w_released(w_q[0].seq) &&
+          !roll(w_gap)) begin
         wvalid = 1'b1;
         o_wdata <= w_q[0].data;
         o_wstrb <= w_q[0].strb;
@@ -190,6 +247,8 @@ module clb_axi_master #(
       logic valid;
       valid = o_arvalid;
       if (o_arvalid && i_arready) begin
+        ar_order[o_arid].push_back(int'(ar_q[0].seq));
+        ar_done = ar_q[0].seq + 1;
         void'(ar_q.pop_front());
         valid = 1'b0;
       end
@@ -205,6 +264,12 @@ module clb_axi_master #(
       end
       o_arvalid <= valid;
     end
+  end
+
+  // Retire a read at the last beat of its burst; data of one ID returns in AR order
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_rvalid && o_rready && i_rlast && ar_order.exists(i_rid) && ar_order[i_rid].size() != 0)
+      read_done[ar_order[i_rid].pop_front()] = 1'b1;
   end
 
   // R and B back-pressure

@@ -225,7 +225,9 @@ module clb_tb
     .o_arprot  (arprot),
     .o_aruser  (aruser),
     .i_rvalid  (rvalid),
-    .o_rready  (rready)
+    .o_rready  (rready),
+    .i_rid     (rid),
+    .i_rlast   (rlast)
   );
 
   clb_apb_master u_apb (
