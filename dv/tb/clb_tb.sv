@@ -374,6 +374,7 @@ module clb_tb
   `include "clb_tests_ext.svh"
   `include "clb_tests_commit.svh"
   `include "clb_tests_mut.svh"
+  `include "clb_tests_pend.svh"
 
   // Test dispatcher
   initial begin
@@ -395,6 +396,7 @@ module clb_tb
     if (!found) run_ext_test(test_name, found);
     if (!found) run_commit_test(test_name, found);
     if (!found) run_mut_test(test_name, found);
+    if (!found) run_pend_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
