@@ -181,16 +181,34 @@
                                           value));
   endfunction
 
-  // First link request of a read of this line, and the first CompAck of a write to it, from the home logs
+  // Last link request of a read of this line, and the CompAck of the full-line write of value to it, from
+  // the home logs
   function automatic longint pend_read_req_cycle(bit [39:0] addr);
+    longint at;
+    at = -1;
     foreach (u_home.req_log[i])
-      if (u_home.req_log[i].line == addr[39:6] && !op_is_write(u_home.req_log[i].op)) return u_home.req_log[i].cycle;
+      if (u_home.req_log[i].line == addr[39:6] && !op_is_write(u_home.req_log[i].op)) at = u_home.req_log[i].cycle;
+    return at;
+  endfunction
+
+  function automatic longint pend_ack_cycle(bit [39:0] addr, bit [511:0] value);
+    foreach (u_home.ack_log[i])
+      if (u_home.ack_log[i].line == addr[39:6] && u_home.ack_log[i].be == '1 && u_home.ack_log[i].data == value)
+        return u_home.ack_log[i].cycle;
     return -1;
   endfunction
 
-  function automatic longint pend_ack_cycle(bit [39:0] addr);
-    foreach (u_home.ack_log[i]) if (u_home.ack_log[i].line == addr[39:6]) return u_home.ack_log[i].cycle;
-    return -1;
+  // A strong read must not reach the home before the youngest older write of its line is done
+  function automatic void pend_expect_after_ack(string what, bit [39:0] addr, bit [511:0] value);
+    longint ack;
+    longint req;
+    if (pend_hung) return;
+    ack = pend_ack_cycle(addr, value);
+    req = pend_read_req_cycle(addr);
+    if (ack < 0 || req < 0)
+      tb_error($sformatf("%s: read request (%0d) or CompAck of the older write (%0d) is missing", what, req, ack));
+    else if (req < ack)
+      tb_error($sformatf("%s: read requested at %0d, before the CompAck of the older write at %0d", what, req, ack));
   endfunction
 
   // AW0 of 256 full beats from master 0 sends W data only after a later read of its own; master 1 reads
@@ -290,6 +308,88 @@
     pend_expect_line("read opened by the commit", 8'h22, first_p, 0, pend_written[pass_addr[39:6]], PEND_OKAY);
   endtask
 
+  // Two older writes of one line are split after the read that pends on them, and its hold must end on
+  // the younger of the two; a younger write of the line whose W data waits for the read must not take it
+  task automatic test_pend_hold_moves_to_youngest();
+    bit [39:0] base;
+    bit [39:0] x_addr;
+    bit [511:0] x_value;
+    int w1;
+    int w2;
+    int wy;
+    int hr;
+    int h2;
+    int first_r;
+    base = 40'h00_5A00_0000;
+    x_addr = base + 40'(NUM_WR + 2) * 40'h40;
+    u_home.set_grant_latency(20, 60);
+    u_home.set_comp_latency(1, 4);
+    set_strong(1);
+
+    $display("[%0d] pend: long write, W data after a later read, then a short write of its line %0d", cycle,
+             NUM_WR + 2);
+    pend_write(8'h01, base, NUM_WR + 4, user(0, 0), u_axi.WAIT_LATER, w1);
+    pend_wait_aw(w1, 500, "long write");
+    repeat (2 * NUM_WR + 20) @(posedge clk);
+    pend_write(8'h31, x_addr, 1, user(2, 0), u_axi.WAIT_NONE, w2);
+    x_value = pend_written[x_addr[39:6]];
+    for (int waited = 0; waited < 200 && !u_axi.write_accepted(w2); waited++) @(posedge clk);
+    if (!u_axi.write_accepted(w2)) begin
+      // An AW may wait while the write trackers are full, and then this case cannot be built
+      $display("[%0d] pend: NOT RUN, the short write is not accepted while the long write holds every tracker",
+               cycle);
+      pend_read(8'h02, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
+      u_axi.name_wait_read(w1, h2);
+      pend_wait_idle(20000, "long write");
+      tb_error("the case of two older writes of one line could not be built");
+      return;
+    end
+
+    $display("[%0d] pend: read of the line, a younger write of it that waits for the read, then the read that the long write waits for",
+             cycle);
+    first_r = pend_first(8'h21);
+    pend_read(8'h21, x_addr, 1, user(1, 0), PROT_SEC, hr);
+    pend_wait_ar(hr, 500, "pending read");
+    pend_write(8'h41, x_addr, 1, user(3, 0), hr, wy);
+    pend_read(8'h02, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
+    u_axi.name_wait_read(w1, h2);
+    pend_wait_read(h2, 4000, "read that the long write waits for");
+    pend_wait_read(hr, 20000, "pending read");
+    pend_wait_idle(20000, "writes and reads of the line");
+    pend_expect_line("pending read", 8'h21, first_r, 0, x_value, PEND_OKAY);
+    pend_expect_after_ack("pending read", x_addr, x_value);
+  endtask
+
+  // A commit to weak mode while a read pends on an unsplit write; the commit waits for no write line in
+  // flight, which needs the W data, which needs a later read
+  task automatic test_pend_commit_to_weak();
+    bit [39:0] base;
+    int w;
+    int hr;
+    int h2;
+    base = 40'h00_5B00_0000;
+    home_fast();
+    set_strong(1);
+
+    $display("[%0d] pend: write of %0d lines, W data after a later read, and a read of its unsplit part", cycle,
+             NUM_WR + 8);
+    pend_write(8'h01, base, NUM_WR + 8, user(0, 0), u_axi.WAIT_LATER, w);
+    pend_wait_aw(w, 500, "write");
+    repeat (2 * NUM_WR + 20) @(posedge clk);
+    pend_read(8'h21, base + 40'(NUM_WR + 4) * 40'h40, 1, user(1, 0), PROT_SEC, hr);
+    pend_wait_ar(hr, 500, "pending read");
+
+    $display("[%0d] pend: COMMIT to weak mode, then the read that the W data waits for", cycle);
+    reg_write(12'h008, 32'h0);
+    reg_write(12'h00C, 32'h1);
+    pend_expect_busy("commit to weak mode");
+    pend_read(8'h02, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
+    u_axi.name_wait_read(w, h2);
+    pend_wait_read(h2, 4000, "read that the W data waits for");
+    pend_wait_commit(20000, "COMMIT to weak mode");
+    pend_wait_idle(20000, "write and its reads");
+  endtask
+
   // A read of a line that already has its write tracker, in a write not yet split in full, waits for that
   // line's CompAck and returns the new data
   task automatic test_pend_read_waits_split_line();
@@ -300,8 +400,6 @@
     int hr;
     int h2;
     int first_r;
-    longint ack;
-    longint req;
     base = 40'h00_5300_0000;
     lines = NUM_WR + 2;
     r_addr = base + 40'(NUM_WR - 1) * 40'h40;
@@ -324,14 +422,7 @@
     pend_wait_read(h2, 4000, "read that the W data waits for");
     pend_wait_idle(20000, "write and its reads");
     pend_expect_line("read of a split line", 8'h21, first_r, 0, pend_written[r_addr[39:6]], PEND_OKAY);
-
-    // The read must not reach the home before the write line is done
-    ack = pend_ack_cycle(r_addr);
-    req = pend_read_req_cycle(r_addr);
-    if (!pend_hung && (ack < 0 || req < 0))
-      tb_error($sformatf("read request (%0d) or CompAck (%0d) of the line is missing", req, ack));
-    else if (!pend_hung && req < ack)
-      tb_error($sformatf("read of the line requested at %0d, before its write's CompAck at %0d", req, ack));
+    pend_expect_after_ack("read of a split line", r_addr, pend_written[r_addr[39:6]]);
   endtask
 
   // A commit is written while a write that is split in full waits for W data from a later read; the read
@@ -440,6 +531,7 @@
       pend_wait_idle(20000, $sformatf("round %0d", r));
       pend_expect_line($sformatf("pending read of round %0d", r), 8'h21, first_r, 0, pend_written[x_addr[39:6]],
                        PEND_OKAY);
+      pend_expect_after_ack($sformatf("pending read of round %0d", r), x_addr, pend_written[x_addr[39:6]]);
     end
     $display("[%0d] pend: %0d writes accepted in all", cycle, u_axi.aw_done);
   endtask
@@ -705,6 +797,8 @@
       "test_pend_commit_checks_new_table": test_pend_commit_checks_new_table();
       "test_pend_read_waits_split_line": test_pend_read_waits_split_line();
       "test_pend_commit_w_waits_read": test_pend_commit_w_waits_read();
+      "test_pend_hold_moves_to_youngest": test_pend_hold_moves_to_youngest();
+      "test_pend_commit_to_weak": test_pend_commit_to_weak();
       "test_pend_seq_wrap": test_pend_seq_wrap();
       "test_pend_held_reads_one_free": test_pend_held_reads_one_free();
       "test_random_strong_w_after_r": test_random_strong_w_after_r(400);
