@@ -39,7 +39,7 @@
                        model.outstanding, u_home.idle()));
   endfunction
 
-  // Full-line INCR write of random data, whose W data can wait for a read
+  // Write burst whose W data can wait for a read
   task automatic pend_axi_write(input bit [7:0] id, input bit [39:0] addr, input int len, input int size,
                                 input int burst, input bit [2:0] prot, input bit [5:0] usr,
                                 input bit [DATA_W-1:0] data[$], input bit [STRB_W-1:0] strb[$],
@@ -65,6 +65,7 @@
     u_axi.push_write(id, addr, 8'(len), 3'(size), 2'(burst), prot, usr, d, s, wait_read);
   endtask
 
+  // Full-line INCR write of random data
   task automatic pend_write(input bit [7:0] id, input bit [39:0] addr, input int lines, input bit [5:0] usr,
                             input int wait_read, output int handle);
     bit [DATA_W-1:0] d[$];
@@ -624,7 +625,7 @@
     gate_h.push_back(u_axi.last_read);
   endtask
 
-  task automatic test_random_strong_w_after_r(input int count);
+  task automatic test_random_strong_w_after_r(input int count, input int budget);
     int reader_h[$];
     int reader_lines[$];
     int gate_h[$];
@@ -634,7 +635,7 @@
     int long_line[$];
     int long_count[$];
     int open_lines;
-    int budget;
+    int peak_lines;
     int n_gated;
     int n_long;
     int n_reads;
@@ -646,12 +647,12 @@
     u_home.set_retry(10, 4, 12, 8, 24);
     set_gaps(10, 10, 10);
     set_backpressure(20, 20);
-    budget = NUM_RD / 2;
     n_gated = 0;
     n_long = 0;
     n_reads = 0;
     n_tail_reads = 0;
     n_writes = 0;
+    peak_lines = 0;
 
     for (int i = 0; i < count && !pend_hung; i++) begin
       int pick;
@@ -749,8 +750,8 @@
         k = block % PEND_READERS;
         pend_rand_block_burst(PEND_RAND_WR + 40'(block) * 40'h100, addr, len, size, kind, lines);
 
-        // Keep the reads that can be held within the budget, so that a read that W data waits for
-        // always finds a free read tracker
+        // Keep the reads that can be held within the budget; with at most six reads that W data waits
+        // for, a budget of NUM_RD - 7 lines still leaves such a read a free read tracker
         for (int waited = 0; open_lines + lines > budget && waited < 200; waited++) begin
           @(posedge clk);
           open_lines = 0;
@@ -766,6 +767,7 @@
           reader_h.push_back(u_axi.last_read);
           reader_lines.push_back(lines);
           n_reads++;
+          if (open_lines + lines > peak_lines) peak_lines = open_lines + lines;
           if (aimed) n_tail_reads++;
         end
       end else begin
@@ -776,6 +778,7 @@
     foreach (later_w[j]) pend_gate_read(later_w[j], later_m[j], gate_h);
     $display("[%0d] pend: %0d writes (%0d long, %0d with W after a read), %0d reads (%0d aimed at long writes)",
              cycle, n_writes, n_long, n_gated, n_reads, n_tail_reads);
+    $display("[%0d] pend: at most %0d read lines open of a budget of %0d", cycle, peak_lines, budget);
     pend_wait_idle(40000, "random traffic");
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
@@ -801,7 +804,8 @@
       "test_pend_commit_to_weak": test_pend_commit_to_weak();
       "test_pend_seq_wrap": test_pend_seq_wrap();
       "test_pend_held_reads_one_free": test_pend_held_reads_one_free();
-      "test_random_strong_w_after_r": test_random_strong_w_after_r(400);
+      "test_random_strong_w_after_r": test_random_strong_w_after_r(400, NUM_RD / 2);
+      "test_random_strong_w_after_r_tight": test_random_strong_w_after_r(400, NUM_RD - 7);
       default: begin
         found = 0;
         pend_active = 1'b0;
