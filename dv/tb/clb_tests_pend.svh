@@ -275,6 +275,10 @@
     int h2;
     int first_f;
     int first_p;
+    bit [31:0] status;
+    bit [31:0] addr_lo;
+    bit [31:0] addr_hi;
+    bit [31:0] info;
     base = 40'h00_5200_0000;
     lines = NUM_WR + 8;
     fail_addr = base + 40'(NUM_WR + 5) * 40'h40;
@@ -297,6 +301,10 @@
     pend_read(8'h22, pass_addr, 1, user(2, 0), PROT_NS, hp);
     pend_wait_ar(hp, 500, "reads");
 
+    // Neither pending read is checked yet, although one fails under the active table
+    reg_read(12'h020, status);
+    if (status[0]) tb_error($sformatf("FAULT_STATUS %08h while the only failing read still pends", status));
+
     $display("[%0d] pend: COMMIT that swaps the two lines' secure bits", cycle);
     reg_write(12'h00C, 32'h1);
     pend_expect_busy("commit beside the write");
@@ -307,6 +315,16 @@
     pend_wait_idle(20000, "write and its reads");
     pend_expect_line("read made secure by the commit", 8'h21, first_f, 0, '0, PEND_SLVERR);
     pend_expect_line("read opened by the commit", 8'h22, first_p, 0, pend_written[pass_addr[39:6]], PEND_OKAY);
+
+    // The fault record holds the read made secure, and nothing else failed
+    reg_read(12'h020, status);
+    reg_read(12'h024, addr_lo);
+    reg_read(12'h028, addr_hi);
+    reg_read(12'h02C, info);
+    if (status != 32'h1 || addr_lo != {fail_addr[31:6], 6'h0} || addr_hi != 32'(fail_addr[39:32]) ||
+        info != 32'h0000_0201)
+      tb_error($sformatf("fault record %08h %08h_%08h info %08h, expected one fault of the read of %010h", status,
+                         addr_hi, addr_lo, info, fail_addr));
   endtask
 
   // Two older writes of one line are split after the read that pends on them, and its hold must end on
@@ -361,14 +379,58 @@
     pend_expect_after_ack("pending read", x_addr, x_value);
   endtask
 
+  // A long write of other lines, accepted before the pending read, waits for that read's R data; only the
+  // older write that covers the read's line may keep it pending
+  task automatic test_pend_unrelated_write_waits_read();
+    bit [39:0] base;
+    bit [39:0] other;
+    bit [39:0] x_addr;
+    int lines;
+    int w1;
+    int wz;
+    int hr;
+    int h2;
+    int first_r;
+    base = 40'h00_5C00_0000;
+    other = 40'h00_5C10_0000;
+    lines = 256 / BEATS_PER_LINE;
+    x_addr = base + 40'(NUM_WR + 2) * 40'h40;
+    home_fast();
+    set_strong(1);
+
+    $display("[%0d] pend: write of %0d lines, W data after a later read", cycle, NUM_WR + 4);
+    pend_write(8'h01, base, NUM_WR + 4, user(0, 0), u_axi.WAIT_LATER, w1);
+    pend_wait_aw(w1, 500, "write of the read's line");
+    $display("[%0d] pend: write of %0d other lines from master 2, W data after the pending read", cycle, lines);
+    pend_write(8'h31, other, lines, user(2, 0), u_axi.WAIT_LATER, wz);
+    pend_wait_aw(wz, 500, "write of other lines");
+
+    $display("[%0d] pend: read of line %0d of the first write, then the read that its W data waits for", cycle,
+             NUM_WR + 2);
+    first_r = pend_first(8'h21);
+    pend_read(8'h21, x_addr, 1, user(1, 0), PROT_SEC, hr);
+    pend_wait_ar(hr, 500, "pending read");
+    u_axi.name_wait_read(wz, hr);
+    pend_read(8'h02, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
+    u_axi.name_wait_read(w1, h2);
+    pend_wait_read(h2, 4000, "read that the first write waits for");
+    pend_wait_read(hr, 20000, "pending read");
+    pend_wait_idle(20000, "writes and reads");
+    pend_expect_line("pending read", 8'h21, first_r, 0, pend_written[x_addr[39:6]], PEND_OKAY);
+    pend_expect_after_ack("pending read", x_addr, pend_written[x_addr[39:6]]);
+  endtask
+
   // A commit to weak mode while a read pends on an unsplit write; the commit waits for no write line in
-  // flight, which needs the W data, which needs a later read
+  // flight, which needs the W data, which needs a later read, and the read stays ordered
   task automatic test_pend_commit_to_weak();
     bit [39:0] base;
+    bit [39:0] x_addr;
     int w;
     int hr;
     int h2;
+    int first_r;
     base = 40'h00_5B00_0000;
+    x_addr = base + 40'(NUM_WR + 4) * 40'h40;
     home_fast();
     set_strong(1);
 
@@ -377,7 +439,8 @@
     pend_write(8'h01, base, NUM_WR + 8, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
     repeat (2 * NUM_WR + 20) @(posedge clk);
-    pend_read(8'h21, base + 40'(NUM_WR + 4) * 40'h40, 1, user(1, 0), PROT_SEC, hr);
+    first_r = pend_first(8'h21);
+    pend_read(8'h21, x_addr, 1, user(1, 0), PROT_SEC, hr);
     pend_wait_ar(hr, 500, "pending read");
 
     $display("[%0d] pend: COMMIT to weak mode, then the read that the W data waits for", cycle);
@@ -389,6 +452,10 @@
     pend_wait_read(h2, 4000, "read that the W data waits for");
     pend_wait_commit(20000, "COMMIT to weak mode");
     pend_wait_idle(20000, "write and its reads");
+
+    // The read was split in strong mode, so it stays ordered against the older write
+    pend_expect_line("read pending across the commit", 8'h21, first_r, 0, pend_written[x_addr[39:6]], PEND_OKAY);
+    pend_expect_after_ack("read pending across the commit", x_addr, pend_written[x_addr[39:6]]);
   endtask
 
   // A read of a line that already has its write tracker, in a write not yet split in full, waits for that
@@ -802,6 +869,7 @@
       "test_pend_commit_w_waits_read": test_pend_commit_w_waits_read();
       "test_pend_hold_moves_to_youngest": test_pend_hold_moves_to_youngest();
       "test_pend_commit_to_weak": test_pend_commit_to_weak();
+      "test_pend_unrelated_write_waits_read": test_pend_unrelated_write_waits_read();
       "test_pend_seq_wrap": test_pend_seq_wrap();
       "test_pend_held_reads_one_free": test_pend_held_reads_one_free();
       "test_random_strong_w_after_r": test_random_strong_w_after_r(400, NUM_RD / 2);
