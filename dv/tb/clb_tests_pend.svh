@@ -182,14 +182,14 @@
                                           value));
   endfunction
 
-  // Last link request of a read of this line, and the CompAck of the full-line write of value to it, from
-  // the home logs
-  function automatic longint pend_read_req_cycle(bit [39:0] addr);
-    longint at;
-    at = -1;
+  // First link request of a read of this line since a cycle, and the CompAck of the full-line write of
+  // value to it, from the home logs
+  function automatic longint pend_read_req_cycle(bit [39:0] addr, longint since);
     foreach (u_home.req_log[i])
-      if (u_home.req_log[i].line == addr[39:6] && !op_is_write(u_home.req_log[i].op)) at = u_home.req_log[i].cycle;
-    return at;
+      if (u_home.req_log[i].line == addr[39:6] && !op_is_write(u_home.req_log[i].op) &&
+          u_home.req_log[i].cycle >= since)
+        return u_home.req_log[i].cycle;
+    return -1;
   endfunction
 
   function automatic longint pend_ack_cycle(bit [39:0] addr, bit [511:0] value);
@@ -199,13 +199,13 @@
     return -1;
   endfunction
 
-  // A strong read must not reach the home before the youngest older write of its line is done
-  function automatic void pend_expect_after_ack(string what, bit [39:0] addr, bit [511:0] value);
+  // No read of the line since a cycle may reach the home before the youngest older write is done
+  function automatic void pend_expect_after_ack(string what, bit [39:0] addr, bit [511:0] value, longint since);
     longint ack;
     longint req;
     if (pend_hung) return;
     ack = pend_ack_cycle(addr, value);
-    req = pend_read_req_cycle(addr);
+    req = pend_read_req_cycle(addr, since);
     if (ack < 0 || req < 0)
       tb_error($sformatf("%s: read request (%0d) or CompAck of the older write (%0d) is missing", what, req, ack));
     else if (req < ack)
@@ -221,6 +221,7 @@
     int ha;
     int hb;
     int first_a;
+    longint start;
     bit [39:0] a_addr;
     lines = 256 * DATA_BYTES / 64;
     a_line = lines * 3 / 4;
@@ -228,6 +229,7 @@
     home_fast();
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: AW0 of %0d lines, W data after a later read", cycle, lines);
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w0);
     pend_wait_aw(w0, 500, "AW0");
@@ -248,10 +250,16 @@
     pend_read(8'h02, pend_spare(), 1, user(0, 0), PROT_SEC, hb);
     u_axi.name_wait_read(w0, hb);
     pend_wait_read(hb, 4000, "AR_b");
+
+    // The write splitter stops for the commit, so AR_a stays pending until the commit has ended
+    if (with_commit) begin
+      pend_wait_commit(20000, "COMMIT beside AW0");
+      if (u_axi.read_returned(ha)) tb_error("AR_a returned before the commit ended, while AW0 could not be split");
+    end
     pend_wait_read(ha, 20000, "AR_a");
-    if (with_commit) pend_wait_commit(20000, "COMMIT beside AW0");
     pend_wait_idle(20000, "AW0 and its reads");
     pend_expect_line("AR_a", 8'h21, first_a, 0, pend_written[a_addr[39:6]], PEND_OKAY);
+    pend_expect_after_ack("AR_a", a_addr, pend_written[a_addr[39:6]], start);
   endtask
 
   task automatic test_pend_read_beside_unsplit_write();
@@ -275,6 +283,7 @@
     int h2;
     int first_f;
     int first_p;
+    longint start;
     bit [31:0] status;
     bit [31:0] addr_lo;
     bit [31:0] addr_hi;
@@ -289,6 +298,7 @@
     set_region(0, fail_addr, 40'h40, attr(1, 1, 0, 8'hFF));
     set_region(1, pass_addr, 40'h40, attr(0, 1, 0, 8'hFF));
 
+    start = cycle;
     $display("[%0d] pend: write of %0d lines, W data after a later read", cycle, lines);
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
@@ -312,7 +322,10 @@
     u_axi.name_wait_read(w, h2);
     pend_wait_read(h2, 4000, "read that the W data waits for");
     pend_wait_commit(20000, "COMMIT beside the write");
+    if (u_axi.read_returned(hf) || u_axi.read_returned(hp))
+      tb_error("a pending read returned before the commit ended, while the write could not be split");
     pend_wait_idle(20000, "write and its reads");
+    pend_expect_after_ack("read opened by the commit", pass_addr, pend_written[pass_addr[39:6]], start);
     pend_expect_line("read made secure by the commit", 8'h21, first_f, 0, '0, PEND_SLVERR);
     pend_expect_line("read opened by the commit", 8'h22, first_p, 0, pend_written[pass_addr[39:6]], PEND_OKAY);
 
@@ -339,12 +352,14 @@
     int hr;
     int h2;
     int first_r;
+    longint start;
     base = 40'h00_5A00_0000;
     x_addr = base + 40'(NUM_WR + 2) * 40'h40;
     u_home.set_grant_latency(20, 60);
     u_home.set_comp_latency(1, 4);
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: long write, W data after a later read, then a short write of its line %0d", cycle,
              NUM_WR + 2);
     pend_write(8'h01, base, NUM_WR + 4, user(0, 0), u_axi.WAIT_LATER, w1);
@@ -376,7 +391,7 @@
     pend_wait_read(hr, 20000, "pending read");
     pend_wait_idle(20000, "writes and reads of the line");
     pend_expect_line("pending read", 8'h21, first_r, 0, x_value, PEND_OKAY);
-    pend_expect_after_ack("pending read", x_addr, x_value);
+    pend_expect_after_ack("pending read", x_addr, x_value, start);
   endtask
 
   // A long write of other lines, accepted before the pending read, waits for that read's R data; only the
@@ -391,6 +406,7 @@
     int hr;
     int h2;
     int first_r;
+    longint start;
     base = 40'h00_5C00_0000;
     other = 40'h00_5C10_0000;
     lines = 256 / BEATS_PER_LINE;
@@ -398,6 +414,7 @@
     home_fast();
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: write of %0d lines, W data after a later read", cycle, NUM_WR + 4);
     pend_write(8'h01, base, NUM_WR + 4, user(0, 0), u_axi.WAIT_LATER, w1);
     pend_wait_aw(w1, 500, "write of the read's line");
@@ -417,7 +434,7 @@
     pend_wait_read(hr, 20000, "pending read");
     pend_wait_idle(20000, "writes and reads");
     pend_expect_line("pending read", 8'h21, first_r, 0, pend_written[x_addr[39:6]], PEND_OKAY);
-    pend_expect_after_ack("pending read", x_addr, pend_written[x_addr[39:6]]);
+    pend_expect_after_ack("pending read", x_addr, pend_written[x_addr[39:6]], start);
   endtask
 
   // A commit to weak mode while a read pends on an unsplit write; the commit waits for no write line in
@@ -429,11 +446,13 @@
     int hr;
     int h2;
     int first_r;
+    longint start;
     base = 40'h00_5B00_0000;
     x_addr = base + 40'(NUM_WR + 4) * 40'h40;
     home_fast();
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: write of %0d lines, W data after a later read, and a read of its unsplit part", cycle,
              NUM_WR + 8);
     pend_write(8'h01, base, NUM_WR + 8, user(0, 0), u_axi.WAIT_LATER, w);
@@ -455,7 +474,7 @@
 
     // The read was split in strong mode, so it stays ordered against the older write
     pend_expect_line("read pending across the commit", 8'h21, first_r, 0, pend_written[x_addr[39:6]], PEND_OKAY);
-    pend_expect_after_ack("read pending across the commit", x_addr, pend_written[x_addr[39:6]]);
+    pend_expect_after_ack("read pending across the commit", x_addr, pend_written[x_addr[39:6]], start);
   endtask
 
   // A read of a line that already has its write tracker, in a write not yet split in full, waits for that
@@ -468,6 +487,7 @@
     int hr;
     int h2;
     int first_r;
+    longint start;
     base = 40'h00_5300_0000;
     lines = NUM_WR + 2;
     r_addr = base + 40'(NUM_WR - 1) * 40'h40;
@@ -475,6 +495,7 @@
     u_home.set_comp_latency(1, 4);
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: write of %0d lines, W data after a later read", cycle, lines);
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
@@ -490,7 +511,7 @@
     pend_wait_read(h2, 4000, "read that the W data waits for");
     pend_wait_idle(20000, "write and its reads");
     pend_expect_line("read of a split line", 8'h21, first_r, 0, pend_written[r_addr[39:6]], PEND_OKAY);
-    pend_expect_after_ack("read of a split line", r_addr, pend_written[r_addr[39:6]]);
+    pend_expect_after_ack("read of a split line", r_addr, pend_written[r_addr[39:6]], start);
   endtask
 
   // A commit is written while a write that is split in full waits for W data from a later read; the read
@@ -503,12 +524,14 @@
     int hh;
     int h2;
     int first_h;
+    longint start;
     base = 40'h00_5400_0000;
     lines = NUM_WR / 2;
     h_addr = base + 40'h40 * 3;
     home_fast();
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: write of %0d lines, W data after a later read", cycle, lines);
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
@@ -526,6 +549,7 @@
     pend_wait_commit(20000, "COMMIT beside the write");
     pend_wait_idle(20000, "write and its reads");
     pend_expect_line("held read", 8'h21, first_h, 0, pend_written[h_addr[39:6]], PEND_OKAY);
+    pend_expect_after_ack("held read", h_addr, pend_written[h_addr[39:6]], start);
   endtask
 
   // Pending reads across several wraps of the AW sequence numbers
@@ -541,6 +565,7 @@
     int first_r;
     int accepted;
     int quiet;
+    longint start;
     base = 40'h00_5500_0000;
     fill = 40'h00_5600_0000;
     home_fast();
@@ -548,6 +573,7 @@
 
     // Phase 1: short writes of another master queue behind a write whose W data waits, until the B table
     // is full, while a read pends on that write
+    start = cycle;
     $display("[%0d] pend: long write with a pending read, then 140 short writes", cycle);
     pend_write(8'h01, base, NUM_WR + 4, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "long write");
@@ -574,6 +600,7 @@
     pend_wait_read(h2, 4000, "read that the W data waits for");
     pend_wait_idle(40000, "short writes");
     pend_expect_line("pending read", 8'h21, first_r, 0, pend_written[x_addr[39:6]], PEND_OKAY);
+    pend_expect_after_ack("pending read", x_addr, pend_written[x_addr[39:6]], start);
 
     // Phase 2: a write tracker holds every AW while a read pends, so the stamps are swept instead. Each
     // round takes three sequence numbers, so that over 256 rounds the long write of the pending read takes
@@ -584,6 +611,7 @@
              cycle, rounds);
     for (int r = 0; r < rounds && !pend_hung; r++) begin
       bit [39:0] l1;
+      start = cycle;
       l1 = base + 40'h10000;
       x_addr = l1 + 40'(NUM_WR + 1) * 40'h40;
       pend_write(8'h31, x_addr, 1, user(2, 0), u_axi.WAIT_NONE, hf);
@@ -599,7 +627,7 @@
       pend_wait_idle(20000, $sformatf("round %0d", r));
       pend_expect_line($sformatf("pending read of round %0d", r), 8'h21, first_r, 0, pend_written[x_addr[39:6]],
                        PEND_OKAY);
-      pend_expect_after_ack($sformatf("pending read of round %0d", r), x_addr, pend_written[x_addr[39:6]]);
+      pend_expect_after_ack($sformatf("pending read of round %0d", r), x_addr, pend_written[x_addr[39:6]], start);
     end
     $display("[%0d] pend: %0d writes accepted in all", cycle, u_axi.aw_done);
   endtask
@@ -616,12 +644,14 @@
     int first_a;
     int first_b;
     int first_c;
+    longint start;
     base = 40'h00_5700_0000;
     lines = NUM_WR;
     extra = NUM_RD - 1 - lines;
     home_fast();
     set_strong(1);
 
+    start = cycle;
     $display("[%0d] pend: write of %0d lines, W data after a later read", cycle, lines);
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
@@ -645,6 +675,8 @@
                        PEND_OKAY);
     for (int k = 0; k < extra; k++)
       pend_expect_line("second read of master 1", 8'h21, first_c, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
+    for (int k = 0; k < lines; k++)
+      pend_expect_after_ack("held read", base + 40'(k) * 40'h40, pend_written[base[39:6] + 34'(k)], start);
   endtask
 
   // Random strong-mode traffic in which writers make W data wait for their own later reads and readers
