@@ -437,6 +437,70 @@
     pend_expect_after_ack("pending read", x_addr, pend_written[x_addr[39:6]], start);
   endtask
 
+  // A read of a line that a WRAP, narrow, FIXED or 4 KB-crossing burst covers pends on that burst, also
+  // where the line lies outside the span from the burst's address to its last beat
+  task automatic pend_kind_round(input string what, input bit [39:0] addr, input int len, input int size,
+                                 input int kind, input bit [39:0] r_addr);
+    bit [39:0] base;
+    bit [DATA_W-1:0] d[$];
+    bit [STRB_W-1:0] s[$];
+    int w1;
+    int wk;
+    int hr;
+    int h2;
+    longint start;
+    longint ack;
+    longint req;
+    base = 40'h00_5D00_0000;
+    start = cycle;
+    $display("[%0d] pend: %s behind a write that waits for a later read, then a read of %010h", cycle, what, r_addr);
+    pend_write(8'h01, base, NUM_WR + 4, user(0, 0), u_axi.WAIT_LATER, w1);
+    pend_wait_aw(w1, 500, "long write");
+    for (int n = 0; n <= len; n++) begin
+      d.push_back(rand_beat());
+      s.push_back('1);
+    end
+    pend_axi_write(8'h31, addr, len, size, kind, PROT_SEC, user(2, 0), d, s, u_axi.WAIT_NONE);
+    wk = u_axi.last_write();
+    for (int waited = 0; waited < 200 && !u_axi.write_accepted(wk); waited++) @(posedge clk);
+    if (!u_axi.write_accepted(wk)) begin
+      // An AW may wait while the write trackers are full, and then this case cannot be built
+      $display("[%0d] pend: NOT RUN, the %s is not accepted while the long write holds every tracker", cycle, what);
+      tb_error($sformatf("the case of a read covered by a %s could not be built", what));
+    end
+    pend_read(8'h21, r_addr, 1, user(1, 0), PROT_SEC, hr);
+    pend_wait_ar(hr, 500, "read");
+    pend_read(8'h02, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
+    u_axi.name_wait_read(w1, h2);
+    pend_wait_idle(20000, what);
+    if (pend_hung) return;
+
+    // The burst is the only write of the read's line, and the read must follow its CompAck
+    ack = -1;
+    foreach (u_home.ack_log[i])
+      if (u_home.ack_log[i].line == r_addr[39:6] && u_home.ack_log[i].cycle >= start) ack = u_home.ack_log[i].cycle;
+    req = pend_read_req_cycle(r_addr, start);
+    if (ack < 0 || req < 0)
+      tb_error($sformatf("%s: read request (%0d) or CompAck (%0d) of line %010h is missing", what, req, ack, r_addr));
+    else if (req < ack)
+      tb_error($sformatf("%s: read of %010h requested at %0d, before the CompAck at %0d", what, r_addr, req, ack));
+  endtask
+
+  task automatic test_pend_read_covered_by_burst_kinds();
+    bit [39:0] area;
+    int wrap_bytes;
+    area = 40'h00_5E00_0000;
+    home_fast();
+    set_strong(1);
+    wrap_bytes = 16 * DATA_BYTES;
+    pend_kind_round("WRAP burst from the middle of its window", area + 40'(wrap_bytes - 128 + DATA_BYTES), 15,
+                    MAX_SIZE, 2, area + 40'h40);
+    pend_kind_round("narrow unaligned INCR burst", area + 40'h1030, 31, 2, 1, area + 40'h1080);
+    pend_kind_round("FIXED burst", area + 40'h2000, 3, MAX_SIZE, 0, area + 40'h2000);
+    pend_kind_round("INCR burst across 4 KB", area + 40'h3F80, 4 * BEATS_PER_LINE - 1, MAX_SIZE, 1,
+                    area + 40'h4040);
+  endtask
+
   // A commit to weak mode while a read pends on an unsplit write; the commit waits for no write line in
   // flight, which needs the W data, which needs a later read, and the read stays ordered
   task automatic test_pend_commit_to_weak();
@@ -901,6 +965,7 @@
       "test_pend_commit_w_waits_read": test_pend_commit_w_waits_read();
       "test_pend_hold_moves_to_youngest": test_pend_hold_moves_to_youngest();
       "test_pend_commit_to_weak": test_pend_commit_to_weak();
+      "test_pend_read_covered_by_burst_kinds": test_pend_read_covered_by_burst_kinds();
       "test_pend_unrelated_write_waits_read": test_pend_unrelated_write_waits_read();
       "test_pend_seq_wrap": test_pend_seq_wrap();
       "test_pend_held_reads_one_free": test_pend_held_reads_one_free();
