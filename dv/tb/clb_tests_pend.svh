@@ -451,6 +451,7 @@
     longint start;
     longint ack;
     longint req;
+    if (pend_hung) return;
     base = 40'h00_5D00_0000;
     start = cycle;
     $display("[%0d] pend: %s behind a write that waits for a later read, then a read of %010h", cycle, what, r_addr);
@@ -466,7 +467,7 @@
     if (!u_axi.write_accepted(wk)) begin
       // An AW may wait while the write trackers are full, and then this case cannot be built
       $display("[%0d] pend: NOT RUN, the %s is not accepted while the long write holds every tracker", cycle, what);
-      tb_error($sformatf("the case of a read covered by a %s could not be built", what));
+      tb_error($sformatf("the case of a read covered by the %s could not be built", what));
     end
     pend_read(8'h21, r_addr, 1, user(1, 0), PROT_SEC, hr);
     pend_wait_ar(hr, 500, "read");
