@@ -437,10 +437,10 @@
     pend_expect_after_ack("pending read", x_addr, pend_written[x_addr[39:6]], start);
   endtask
 
-  // A read of a line that a WRAP, narrow, FIXED or 4 KB-crossing burst covers pends on that burst, also
-  // where the line lies outside the span from the burst's address to its last beat
+  // A read of a line that a WRAP, narrow, FIXED, 4 KB-crossing or failing burst covers pends on that burst,
+  // also where the line lies outside the span from the burst's address to its last beat
   task automatic pend_kind_round(input string what, input bit [39:0] addr, input int len, input int size,
-                                 input int kind, input bit [39:0] r_addr);
+                                 input int kind, input bit [39:0] r_addr, input int tag = 0);
     bit [39:0] base;
     bit [DATA_W-1:0] d[$];
     bit [STRB_W-1:0] s[$];
@@ -461,7 +461,7 @@
       d.push_back(rand_beat());
       s.push_back('1);
     end
-    pend_axi_write(8'h31, addr, len, size, kind, PROT_SEC, user(2, 0), d, s, u_axi.WAIT_NONE);
+    pend_axi_write(8'h31, addr, len, size, kind, PROT_SEC, user(2, tag), d, s, u_axi.WAIT_NONE);
     wk = u_axi.last_write();
     for (int waited = 0; waited < 200 && !u_axi.write_accepted(wk); waited++) @(posedge clk);
     if (!u_axi.write_accepted(wk)) begin
@@ -481,7 +481,10 @@
     foreach (u_home.ack_log[i])
       if (u_home.ack_log[i].line == r_addr[39:6] && u_home.ack_log[i].cycle >= start) ack = u_home.ack_log[i].cycle;
     req = pend_read_req_cycle(r_addr, start);
-    if (ack < 0 || req < 0)
+    if (tag != 0) begin
+      if (ack >= 0) tb_error($sformatf("%s: the failing write of %010h reached the home", what, r_addr));
+      if (req < 0) tb_error($sformatf("%s: no read request of %010h", what, r_addr));
+    end else if (ack < 0 || req < 0)
       tb_error($sformatf("%s: read request (%0d) or CompAck (%0d) of line %010h is missing", what, req, ack, r_addr));
     else if (req < ack)
       tb_error($sformatf("%s: read of %010h requested at %0d, before the CompAck at %0d", what, r_addr, req, ack));
@@ -500,6 +503,8 @@
     pend_kind_round("FIXED burst", area + 40'h2000, 3, MAX_SIZE, 0, area + 40'h2000);
     pend_kind_round("INCR burst across 4 KB", area + 40'h3F80, 4 * BEATS_PER_LINE - 1, MAX_SIZE, 1,
                     area + 40'h4040);
+    pend_kind_round("burst that fails its check", area + 40'h5000, 2 * BEATS_PER_LINE - 1, MAX_SIZE, 1,
+                    area + 40'h5040, 1);
   endtask
 
   // A commit to weak mode while a read pends on an unsplit write; the commit waits for no write line in
