@@ -175,3 +175,112 @@ Second review
      - serious
      - Retry carries the transaction ID, and the home returns Retries of one class in request order.
      - ``test_retry_order``, message model
+
+Review of the strong-mode read change
+-------------------------------------
+
+The pending read of S1 changed the architecture, so the change was reviewed on its own by a reviewer
+who had only the requirements and the amended plan. A6 was found while the change was built, by a
+directed case that hung under the first version of the release rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A read pends on AW A, whose first lines are split. A COMMIT stops the write splitter, so A is
+       never fully split, the read never leaves the pending state and the drain waits for it.
+     - serious
+     - A pending read is checked when it leaves the pending state, under the table active then, and
+       the drain does not count it.
+     - ``test_pend_commit_checks_new_table``, ``test_pend_read_beside_unsplit_write_commit``
+   * - A2
+     - AW A covers L0 to L7 and L0 to L3 are split. A read of L1 pends. No later allocation matches
+       L1, so the read has no hold and returns stale data.
+     - serious
+     - A pending read makes the stamped CAM lookup at allocation too. Later allocations only move its
+       hold to younger writes that are still older than the read.
+     - ``test_pend_read_waits_split_line``, ``test_pend_hold_moves_to_youngest``
+   * - A3
+     - AW A is split and its W data waits on read R2, which is not split when a COMMIT stops both
+       splitters.
+     - serious
+     - Already handled: a commit stops the read splitter only once every split write has its data.
+     - ``test_pend_commit_w_waits_read``
+   * - A4
+     - A read waits while more AWs are accepted than half the sequence space, so a younger AW
+       compares as older.
+     - serious
+     - Pending stamps count in the stamp-gap stall of AW acceptance. AW acceptance also stops while
+       four AWs are not fully split, so the gap stays far below half the space (assertion
+       ``split_slots_a``).
+     - ``test_pend_seq_wrap``
+   * - A5
+     - AW A (64 lines) is split and its W data waits on read R2. Other masters send 96 reads of A's
+       lines, each held, and R2 finds no read tracker.
+     - serious
+     - No fix in finite storage. Pending is a state of any read tracker with no separate limit, and
+       the specification gives the rule for masters. The largest legal case must complete.
+     - ``test_pend_held_reads_one_free``, ``test_random_strong_w_after_r_tight``
+   * - A6
+     - Strong mode. AW P, then AW Y of one line L, then AW Z of other lines whose W data waits on read
+       R of L. With a release rule of "every older AW fully split", R waits for Z, Z for its data and
+       the data for R.
+     - serious
+     - A pending read leaves the pending state once every older AW whose line range covers its line
+       is fully split. Only those AWs can move its hold, so ordering is unchanged.
+     - ``test_pend_unrelated_write_waits_read``
+
+Code review
+-----------
+
+A review of the RTL and the testbench, after the block first ran end to end, found these faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Strong mode. Master 0 sends AW0 (INCR256 of 32-byte beats) and its W data only after the R
+       data of its later read AR_b. Master 1 reads a line of the unsplit half of AW0 (AR_a). AR_a held
+       at the read splitter stops AR_b, and the port hangs.
+     - serious
+     - The pending read of S1 and A1 to A6.
+     - ``test_pend_read_beside_unsplit_write``, ``test_random_strong_w_after_r``
+   * - C2
+     - The reference model tied read data to link reads by line address, so random tests could not
+       carry two reads of one line on different IDs.
+     - testbench
+     - The model pairs each returned line with a distinct link read of its line and checks the data
+       against its own memory image.
+     - ``test_same_line_reads``, ``test_random``, ``test_random_strong``
+   * - C3
+     - The home sends the flits of two reads alternately. The final flit of the stray read opened a
+       packet, and every later read's data was dropped until reset.
+     - minor
+     - A flit is taken only as the next beat of its packet, so stray flits are dropped, set LINK_ERR
+       and leave other reads running.
+     - ``test_link_err_interleave``
+   * - C4
+     - Ordered write bandwidth passed its 90% target by 0.4 points on one seed, and an earlier build
+       measured 89.98%.
+     - major
+     - Write data is sent oldest granted line first, a tracker is offered again the cycle after its
+       CompAck, a Comp is acknowledged in the cycle it arrives, and a CreditGrant is used for a resend
+       in its own cycle.
+     - ``perf_write_bw`` on five seeds per build
+   * - C5
+     - The FIFO read index of a depth that is not a power of two was not bounded for synthesis.
+     - minor
+     - The read is a decoded AND-OR over exactly the entries of the array.
+     - ``make elab`` (no warning)
