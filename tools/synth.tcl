@@ -1,7 +1,7 @@
 # Synthesis and timing of one build
 
 # Read the arguments
-set settings [dict create top clb_top threads 1 effort medium out "" sdc "" files ""]
+set settings [dict create top clb_top threads 1 effort medium out "" sdc "" files "" stages ""]
 set parameters {}
 foreach word $argv {
   if {[regexp {^-G([A-Za-z_][A-Za-z0-9_]*)=(.+)$} $word -> name value]} {
@@ -85,7 +85,11 @@ read_sdc [dict get $settings sdc]
 
 # Build
 puts "synth: synthesizing at effort [dict get $settings effort]"
-synthesize -effort [dict get $settings effort]
+set synth_options [list -effort [dict get $settings effort]]
+if {[dict get $settings stages] ne ""} {
+  lappend synth_options -stages [dict get $settings stages]
+}
+synthesize {*}$synth_options
 
 # Write reports
 puts "synth: writing the netlist and reports to $out_dir"

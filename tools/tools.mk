@@ -14,3 +14,13 @@ SYNTH_CMD = FLOW_HOME=$(FLOW_HOME) gatesyn $(TOOLS_DIR)/synth.tcl sdc=syn/constr
 
 # Simulation of one unit testbench: tools/sim_unit.sh LOG FILELIST TOP SEED DEFINES...
 SIM_UNIT := $(TOOLS_DIR)/sim_unit.sh
+
+# Synthesis and layout of the reduced build, judged on its reports: $(PNR_CMD) OUT_DIR
+PNR_CORES ?= 4
+PNR_CMD = FLOW_HOME=$(FLOW_HOME) PNR_CORES=$(PNR_CORES) $(TOOLS_DIR)/pnr.sh
+
+# Equivalence of the routed netlist and the RTL: $(EQ_CMD) PNR_DIR
+EQ_CMD = FLOW_HOME=$(FLOW_HOME) EQ_THREADS=$(PNR_CORES) $(TOOLS_DIR)/eq.sh
+
+# Gate-level simulation from unknown values: $(GLS_CMD) PNR_DIR synth|routed TEST SEED [selftest]
+GLS_CMD = FLOW_HOME=$(FLOW_HOME) $(TOOLS_DIR)/gls.sh

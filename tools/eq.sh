@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Equivalence of the routed netlist and the RTL: tools/eq.sh PNR_DIR
+set -eu
+pnr=$(realpath "${1:?usage: tools/eq.sh PNR_DIR}")
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+lib_dir=$flow_home/platforms/asap7/lib/NLDM
+netlist=$pnr/flow/results/asap7/clb/base/6_final.v
+threads=${EQ_THREADS:-4}
+for input in "$netlist" "$pnr/params.txt" "$pnr/synth/stages"; do
+  if [ ! -e "$input" ]; then
+    echo "eq: $input is missing, run the layout first"
+    exit 1
+  fi
+done
+overrides=$(cat "$pnr/params.txt")
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeram7_64x256.lib"
+)
+
+# Gather the inputs one folder below the working folder, as real files
+work=$pnr/eq
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$netlist" "$work/in/net.v"
+cp -r "$pnr/synth/stages" "$work/in/stages"
+
+# Write the RTL as a reference at the same parameters, with the macros as boxes
+echo "eq: writing the reference, $overrides"
+lib_words=()
+for lib in "${libs[@]}"; do
+  lib_words+=(--lib "$lib")
+done
+g_words=()
+for word in $overrides; do
+  g_words+=(-G "${word#-G}")
+done
+gatesyn ref --top clb_top "${lib_words[@]}" --blackbox fakeram7_64x256 "${g_words[@]}" \
+  --findings "$work/in/ref.found" -o "$work/in/ref.v" -f rtl/clb.f > "$work/ref.log" 2>&1 || {
+  echo "eq: the reference was not written, see $work/ref.log"
+  exit 1
+}
+if [ -s "$work/in/ref.found" ]; then
+  echo "eq: findings of the reference:"
+  sed 's/^/  /' "$work/in/ref.found"
+fi
+
+# Write the job
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: 'clb_top'
+verilog_design2_top: 'clb_top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+threads: $threads
+budget_wall_s: 3600
+JOB
+
+# Prove, passing on exit 0 alone
+echo "eq: proving the routed netlist against the reference"
+start=$SECONDS
+status=0
+(cd "$work" && eqcheck --config job.yaml) > "$work/run.log" 2>&1 || status=$?
+tail -n 15 "$work/run.log"
+echo "eq: eqcheck exit $status after $((SECONDS - start)) s"
+case $status in
+  0) echo "eq: PASS" ;;
+  1) echo "eq: FAIL, not equivalent" ;;
+  2) echo "eq: FAIL, no answer" ;;
+  *) echo "eq: FAIL, the check could not run" ;;
+esac
+exit $status
