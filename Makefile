@@ -4,12 +4,13 @@ TOOLS_DIR := tools
 include $(TOOLS_DIR)/tools.mk
 
 BUILD_DIR ?= build
+PNR_DIR = $(BUILD_DIR)/pnr
 LARGE := -GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32
 SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
 SLANG_LINT := slang --top clb_top -f rtl/clb.f
 
-.PHONY: all lint test test-unit elab mutants synth model clean
+.PHONY: all lint test test-unit elab mutants synth pnr eq gls model clean
 
 all: lint test elab
 
@@ -55,6 +56,21 @@ mutants:
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(SYNTH_CMD) out=$(BUILD_DIR)/synth $(LARGE)
+
+# Synthesize and lay out the reduced build, and check the routed layout (outside CI)
+pnr:
+	$(PNR_CMD) $(PNR_DIR)
+
+# Prove the routed netlist of make pnr equal to its RTL
+eq:
+	$(EQ_CMD) $(PNR_DIR)
+
+# Run tests on the netlists of make pnr from unknown values, and show that the X check fires
+gls:
+	$(GLS_CMD) $(PNR_DIR) synth test_smoke 1
+	$(GLS_CMD) $(PNR_DIR) synth link_oldest_retried 1
+	$(GLS_CMD) $(PNR_DIR) routed test_smoke 1
+	$(GLS_CMD) $(PNR_DIR) synth test_smoke 1 selftest
 
 # Run the protocol models (outside CI)
 model:
