@@ -44,10 +44,8 @@ gatesyn ref --top clb_top "${lib_words[@]}" --blackbox fakeram7_64x256 "${g_word
   echo "eq: the reference was not written, see $work/ref.log"
   exit 1
 }
-if [ -s "$work/in/ref.found" ]; then
-  echo "eq: findings of the reference:"
-  sed 's/^/  /' "$work/in/ref.found"
-fi
+# Show the findings that bear on the proof, leaving out the names in use
+grep -v -E '^(wire|memory|module|file|box) ' "$work/in/ref.found" | sed 's/^/eq: finding: /' || true
 
 # Write the job
 lib_list=$(printf "'%s', " "${libs[@]}")
