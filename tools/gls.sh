@@ -28,7 +28,7 @@ mkdir -p "$work"
   awk -v params="$overrides" '
     BEGIN { n = split(params, words, " ") }
     { print }
-    !done && /^module clb_top\(/ { in_header = 1 }
+    !done && /^module clb_top[[:space:]]*\(/ { in_header = 1 }
     in_header && /\);[[:space:]]*$/ {
       in_header = 0; done = 1
       for (i = 1; i <= n; i++) {
