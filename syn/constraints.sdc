@@ -30,8 +30,9 @@ set_output_delay -min $output_delay_min -clock i_clk $data_outputs
 
 # Reset
 # The synchronous reset reaches every control register as one net that has no buffer tree before
-# placement, so its paths are cut here and only data pins are timed. Time the reset from placement
-# on, once its tree is built, with the same input budget as the data ports.
+# placement, so its paths are cut here and only data pins are timed. Placement builds that tree, and
+# the layout takes the cut back before the clock tree (reset_timing.tcl), so every later step times
+# the reset with the same input budget as the data ports.
 set_input_delay -max $input_delay_max -clock i_clk $reset_port
 set_input_delay -min $input_delay_min -clock i_clk $reset_port
 set_false_path -from $reset_port
