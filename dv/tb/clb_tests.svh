@@ -155,6 +155,48 @@
     end
   endtask
 
+  // Open read lines of the random sources. A budget of zero sets no limit.
+  int rand_read_budget = 0;
+  int rand_read_h[$];
+  int rand_read_lines[$];
+
+  // Count the line requests a burst can make, rounded up
+  function automatic int burst_lines(bit [39:0] addr, int len, int size, int kind);
+    int total;
+    total = (len + 1) * (1 << size);
+    case (kind)
+      0: return len + 1;
+      2: return (total + 63) / 64 + 1;
+      default: return int'((addr + 40'(total) - 1) >> 6) - int'(addr >> 6) + 1;
+    endcase
+  endfunction
+
+  // Drop returned reads and sum the lines of the rest
+  function automatic int rand_read_count();
+    int open;
+    for (int j = rand_read_h.size() - 1; j >= 0; j--)
+      if (u_axi.read_returned(rand_read_h[j])) begin
+        rand_read_h.delete(j);
+        rand_read_lines.delete(j);
+      end
+    open = 0;
+    foreach (rand_read_lines[j]) open += rand_read_lines[j];
+    return open;
+  endfunction
+
+  // Hold a read back until its lines fit the budget
+  task automatic rand_read_wait(input int lines);
+    if (rand_read_budget == 0) return;
+    while (rand_read_count() + lines > rand_read_budget) @(posedge clk);
+  endtask
+
+  // Count the read pushed last against the budget
+  function automatic void rand_read_open(int lines);
+    if (rand_read_budget == 0) return;
+    rand_read_h.push_back(u_axi.last_read);
+    rand_read_lines.push_back(lines);
+  endfunction
+
   // Random mixed traffic; writes of an ID stay in its own window
   task automatic random_traffic(input int count, input int ids, input bit shared_writes, input int fail_pct);
     bit [39:0] base;
@@ -175,7 +217,9 @@
       end else begin
         win = $urandom % ids;
         rand_burst(40'h00_2000_0000 + 40'(win) * 40'h4000, 'h4000, addr, len, size, kind);
+        rand_read_wait(burst_lines(addr, len, size, kind));
         axi_read(8'(id), addr, len, size, kind, $urandom % 8, user($urandom % 8, 7 - tag));
+        rand_read_open(burst_lines(addr, len, size, kind));
       end
       if ($urandom % 4 == 0) repeat ($urandom % 20) @(posedge clk);
     end
@@ -239,6 +283,9 @@
     wait_idle();
   endtask
 
+  // Line requests counted for one read_in_line
+  localparam int IN_LINE_LINES = 4;
+
   // Read part or all of one line: a full line, a narrow INCR inside it, or FIXED beats on it
   task automatic read_in_line(input bit [7:0] id, input bit [39:0] line_addr, input bit [2:0] prot,
                               input bit [5:0] usr);
@@ -263,10 +310,115 @@
         if ($urandom % 8 == 0)
           write_rand(8'(shared_writes ? $urandom % ids : win), line_addr, BEATS_PER_LINE - 1, MAX_SIZE, 1, PROT_SEC,
                      6'h0, 1);
+        rand_read_wait(IN_LINE_LINES);
         read_in_line(8'($urandom % ids), line_addr, $urandom % 8, user($urandom % 8, 7));
+        rand_read_open(IN_LINE_LINES);
       end
       repeat ($urandom % 40) @(posedge clk);
     end
+  endtask
+
+  // Strong-mode writers whose W data waits for a later read of their own. They write the random windows,
+  // and long writes stay partly unsplit while their W data waits, so that reads of the other sources pend
+  // on them. Two readers on other IDs also read one line in the unsplit part of each long write.
+  localparam bit [39:0] GATE_SPARE = 40'h00_2F00_0000;
+  localparam int GATE_WRITERS = 4;
+  localparam int GATE_MAX = 4;
+
+  int gate_writes;
+  int gate_long_writes;
+  int gate_line_reads;
+
+  // Push the read that a writer's W data waits for, on a line and an ID that no other source uses
+  task automatic gate_read(input int write_handle, input int m, ref int gate_h[$]);
+    axi_read(8'(8'h48 + m), GATE_SPARE + 40'h1000 * m + 40'($urandom % 64) * 40'h40, BEATS_PER_LINE - 1,
+             MAX_SIZE, 1, PROT_SEC, user(m, 0));
+    u_axi.name_wait_read(write_handle, u_axi.last_read);
+    gate_h.push_back(u_axi.last_read);
+  endtask
+
+  task automatic w_after_r_writes(input int count);
+    int gate_h[$];
+    int later_w[$];
+    int later_m[$];
+    int later_steps[$];
+    gate_writes = 0;
+    gate_long_writes = 0;
+    gate_line_reads = 0;
+    for (int i = 0; i < count; i++) begin
+      // Send the reads that W data waits for once their delay has run out
+      for (int j = later_w.size() - 1; j >= 0; j--) begin
+        later_steps[j]--;
+        if (later_steps[j] <= 0) begin
+          gate_read(later_w[j], later_m[j], gate_h);
+          later_w.delete(j);
+          later_m.delete(j);
+          later_steps.delete(j);
+        end
+      end
+      for (int j = gate_h.size() - 1; j >= 0; j--) if (u_axi.read_returned(gate_h[j])) gate_h.delete(j);
+
+      if (gate_h.size() + later_w.size() < GATE_MAX) begin
+        bit [39:0] window;
+        bit [39:0] addr;
+        int m;
+        int len;
+        int size;
+        int kind;
+        int w;
+        int pick;
+        bit [DATA_W-1:0] d[$];
+        bit [STRB_W-1:0] s[$];
+        m = $urandom % GATE_WRITERS;
+        window = 40'h00_2000_0000 + 40'($urandom % 8) * 40'h4000;
+        pick = $urandom % 100;
+        if (pick < 35) begin
+          // Long write from the window start, past what the write trackers hold
+          addr = window;
+          size = MAX_SIZE;
+          kind = 1;
+          len = 255;
+          gate_long_writes++;
+        end else if (pick < 55) begin
+          // Lines the shared-line source reads
+          addr = window + 40'($urandom % 4) * 40'h40;
+          size = MAX_SIZE;
+          kind = 1;
+          len = BEATS_PER_LINE * (1 + $urandom % 2) - 1;
+        end else begin
+          rand_burst(window, 'h4000, addr, len, size, kind);
+        end
+        for (int n = 0; n <= len; n++) begin
+          d.push_back(rand_beat());
+          s.push_back(($urandom % 3 == 0) ? rand_strb() : '1);
+        end
+
+        // Hold its W data until the read it waits for is named
+        axi_write(8'(8'h18 + m), addr, len, size, kind, PROT_SEC, user(m, 0), d, s);
+        w = u_axi.last_write();
+        u_axi.name_wait_read(w, u_axi.WAIT_LATER);
+        gate_writes++;
+        later_w.push_back(w);
+        later_m.push_back(m);
+        later_steps.push_back($urandom % 6);
+
+        // Read one line of the unsplit part of a long write from two other masters
+        if (pick < 35) begin
+          bit [39:0] line_addr;
+          line_addr = window + 40'(NUM_WR + $urandom % (256 * DATA_BYTES / 64 - NUM_WR)) * 40'h40;
+          for (int waited = 0; waited < 100 && rand_read_count() + 2 > rand_read_budget; waited++) @(posedge clk);
+          if (rand_read_count() + 2 <= rand_read_budget) begin
+            for (int r = 0; r < 2; r++) begin
+              read_lines(8'(8'h28 + 2 * m + r), line_addr, 1, PROT_SEC, user(4 + r, 0));
+              rand_read_open(1);
+            end
+            gate_line_reads++;
+          end
+        end
+      end
+      repeat (10 + $urandom % 50) @(posedge clk);
+    end
+    foreach (later_w[j]) gate_read(later_w[j], later_m[j], gate_h);
   endtask
 
   // Count read requests sent while another read of their line waited for its data
@@ -303,14 +455,32 @@
     set_gaps(20, 20, 20);
     set_backpressure(20, 20);
     start = cycle;
-    fork
-      random_traffic(count, 8, strong_mode, 10);
-      shared_line_reads(count / 8, 8, strong_mode);
-    join
+    if (strong_mode) begin
+      // Keep every W-after-R read within the rule for masters: with at most GATE_MAX of them, a budget of
+      // NUM_RD - 8 read lines for the other reads leaves each of them a free read tracker
+      rand_read_budget = NUM_RD - 8;
+      fork
+        random_traffic(count, 8, strong_mode, 10);
+        shared_line_reads(count / 8, 8, strong_mode);
+        w_after_r_writes(count / 4);
+      join
+      rand_read_budget = 0;
+    end else begin
+      fork
+        random_traffic(count, 8, strong_mode, 10);
+        shared_line_reads(count / 8, 8, strong_mode);
+      join
+    end
     wait_idle();
     overlaps = read_overlaps(start);
     $display("[%0d] random: %0d read requests met another read of their line", cycle, overlaps);
     if (overlaps == 0) tb_error("random: no two reads of one line were in flight together");
+    if (strong_mode) begin
+      $display("[%0d] random: %0d writes with W after a later read (%0d long), %0d unsplit lines read twice",
+               cycle, gate_writes, gate_long_writes, gate_line_reads);
+      if (gate_writes == 0 || gate_line_reads == 0)
+        tb_error("random: no write waited for a later read, or no unsplit line was read");
+    end
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
 
