@@ -703,11 +703,13 @@
   endtask
 
   // NUM_RD - 1 read lines held on one write whose W data waits for a later read, which then takes the
-  // last free read tracker
+  // last free read tracker. Two masters read each held line on their own IDs, and master 1 reads one more
+  // line when NUM_RD - 1 is odd.
   task automatic test_pend_held_reads_one_free();
     bit [39:0] base;
     int lines;
-    int extra;
+    int shared;
+    int half;
     int w;
     int h;
     int h2;
@@ -717,7 +719,8 @@
     longint start;
     base = 40'h00_5700_0000;
     lines = NUM_WR;
-    extra = NUM_RD - 1 - lines;
+    shared = (NUM_RD - 1) / 2;
+    half = shared / 2;
     home_fast();
     set_strong(1);
 
@@ -726,26 +729,26 @@
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
 
-    $display("[%0d] pend: %0d read lines of the write, then the read that its W data waits for", cycle,
-             lines + extra);
+    $display("[%0d] pend: %0d read lines of the write, %0d lines read by both masters, then the read W waits for",
+             cycle, NUM_RD - 1, shared);
     first_a = pend_first(8'h21);
-    pend_read(8'h21, base, lines / 2, user(1, 0), PROT_SEC, h);
+    pend_read(8'h21, base, NUM_RD - 1 - shared, user(1, 0), PROT_SEC, h);
     first_b = pend_first(8'h22);
-    pend_read(8'h22, base + 40'(lines / 2) * 40'h40, lines - lines / 2, user(2, 0), PROT_SEC, h);
-    first_c = first_a + lines / 2 * BEATS_PER_LINE;
-    pend_read(8'h21, base, extra, user(1, 0), PROT_SEC, h);
+    pend_read(8'h22, base + 40'(half) * 40'h40, shared - half, user(2, 0), PROT_SEC, h);
+    first_c = first_b + (shared - half) * BEATS_PER_LINE;
+    pend_read(8'h22, base, half, user(2, 0), PROT_SEC, h);
     pend_read(8'h03, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
     u_axi.name_wait_read(w, h2);
     pend_wait_read(h2, 4000, "read with the last free tracker");
     pend_wait_idle(20000, "write and its reads");
-    for (int k = 0; k < lines / 2; k++)
-      pend_expect_line("first read of master 1", 8'h21, first_a, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
-    for (int k = 0; k < lines - lines / 2; k++)
-      pend_expect_line("read of master 2", 8'h22, first_b, k, pend_written[base[39:6] + 34'(lines / 2 + k)],
+    for (int k = 0; k < NUM_RD - 1 - shared; k++)
+      pend_expect_line("read of master 1", 8'h21, first_a, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
+    for (int k = 0; k < shared - half; k++)
+      pend_expect_line("first read of master 2", 8'h22, first_b, k, pend_written[base[39:6] + 34'(half + k)],
                        PEND_OKAY);
-    for (int k = 0; k < extra; k++)
-      pend_expect_line("second read of master 1", 8'h21, first_c, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
-    for (int k = 0; k < lines; k++)
+    for (int k = 0; k < half; k++)
+      pend_expect_line("second read of master 2", 8'h22, first_c, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
+    for (int k = 0; k < NUM_RD - 1 - shared; k++)
       pend_expect_after_ack("held read", base + 40'(k) * 40'h40, pend_written[base[39:6] + 34'(k)], start);
   endtask
 
