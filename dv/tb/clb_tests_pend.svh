@@ -797,6 +797,38 @@
     gate_h.push_back(u_axi.last_read);
   endtask
 
+  // Count read requests sent while a read of their line from another master waited for its data
+  function automatic int pend_cross_master_reads(longint after);
+    int open[bit [33:0]][int];
+    int hits;
+    int r;
+    hits = 0;
+    r = 0;
+    foreach (u_home.req_log[i]) begin
+      bit [33:0] line;
+      int master;
+      if (u_home.req_log[i].cycle < after || op_is_write(u_home.req_log[i].op) || !u_home.req_log[i].allow_retry)
+        continue;
+      while (r < u_home.read_log.size() && u_home.read_log[r].cycle < u_home.req_log[i].cycle) begin
+        if (u_home.read_log[r].cycle >= after && open.exists(u_home.read_log[r].line) &&
+            open[u_home.read_log[r].line].exists(int'(u_home.read_log[r].master)))
+          open[u_home.read_log[r].line][int'(u_home.read_log[r].master)]--;
+        r++;
+      end
+      line = u_home.req_log[i].line;
+      master = int'(u_home.req_log[i].master);
+      if (open.exists(line))
+        foreach (open[line][other])
+          if (other != master && open[line][other] > 0) begin
+            hits++;
+            break;
+          end
+      if (!open.exists(line) || !open[line].exists(master)) open[line][master] = 0;
+      open[line][master]++;
+    end
+    return hits;
+  endfunction
+
   task automatic test_random_strong_w_after_r(input int count, input int budget);
     int reader_h[$];
     int reader_lines[$];
@@ -808,6 +840,8 @@
     int long_count[$];
     int open_lines;
     int peak_lines;
+    int overlaps;
+    longint start;
     int n_gated;
     int n_long;
     int n_reads;
@@ -824,6 +858,7 @@
     n_reads = 0;
     n_tail_reads = 0;
     n_writes = 0;
+    start = cycle;
     peak_lines = 0;
 
     for (int i = 0; i < count && !pend_hung; i++) begin
@@ -901,8 +936,7 @@
           n_gated++;
         end
       end else if (pick < 85) begin
-        // Read of written lines, often in the second half of a recent long write; each reader keeps to
-        // its own 4-line blocks
+        // Read of written lines by any reader, often in the second half of a recent long write
         int k;
         int block;
         bit [39:0] addr;
@@ -919,7 +953,7 @@
         end else begin
           block = $urandom % (PEND_RAND_LINES / 4);
         end
-        k = block % PEND_READERS;
+        k = $urandom % PEND_READERS;
         pend_rand_block_burst(PEND_RAND_WR + 40'(block) * 40'h100, addr, len, size, kind, lines);
 
         // Keep the reads that can be held within the budget; with at most six reads that W data waits
@@ -952,6 +986,9 @@
              cycle, n_writes, n_long, n_gated, n_reads, n_tail_reads);
     $display("[%0d] pend: at most %0d read lines open of a budget of %0d", cycle, peak_lines, budget);
     pend_wait_idle(40000, "random traffic");
+    overlaps = pend_cross_master_reads(start);
+    $display("[%0d] pend: %0d read requests met a read of their line from another master", cycle, overlaps);
+    if (overlaps == 0) tb_error("no two masters had reads of one line in flight together");
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
 
