@@ -212,15 +212,17 @@
       tb_error($sformatf("%s: read requested at %0d, before the CompAck of the older write at %0d", what, req, ack));
   endfunction
 
-  // AW0 of 256 full beats from master 0 sends W data only after a later read of its own; master 1 reads
-  // a line in the half of AW0 that has no write tracker yet, before that read
+  // AW0 of 256 full beats from master 0 sends W data only after a later read of its own; masters 1 and 3
+  // read a line in the half of AW0 that has no write tracker yet, before that read
   task automatic pend_unsplit_case(input bit [39:0] base, input bit with_commit);
     int lines;
     int a_line;
     int w0;
     int ha;
     int hb;
+    int hc;
     int first_a;
+    int first_c;
     longint start;
     bit [39:0] a_addr;
     lines = 256 * DATA_BYTES / 64;
@@ -239,6 +241,11 @@
     first_a = pend_first(8'h21);
     pend_read(8'h21, a_addr, 1, user(1, 0), PROT_SEC, ha);
     pend_wait_ar(ha, 500, "AR_a");
+
+    $display("[%0d] pend: AR_c of master 3 to the same line", cycle);
+    first_c = pend_first(8'h23);
+    pend_read(8'h23, a_addr, 1, user(3, 0), PROT_SEC, hc);
+    pend_wait_ar(hc, 500, "AR_c");
     if (with_commit) begin
       $display("[%0d] pend: COMMIT while AW0 waits for its W data", cycle);
       reg_write(12'h00C, 32'h1);
@@ -254,11 +261,14 @@
     // The write splitter stops for the commit, so AR_a stays pending until the commit has ended
     if (with_commit) begin
       pend_wait_commit(20000, "COMMIT beside AW0");
-      if (u_axi.read_returned(ha)) tb_error("AR_a returned before the commit ended, while AW0 could not be split");
+      if (u_axi.read_returned(ha) || u_axi.read_returned(hc))
+        tb_error("AR_a or AR_c returned before the commit ended, while AW0 could not be split");
     end
     pend_wait_read(ha, 20000, "AR_a");
+    pend_wait_read(hc, 20000, "AR_c");
     pend_wait_idle(20000, "AW0 and its reads");
     pend_expect_line("AR_a", 8'h21, first_a, 0, pend_written[a_addr[39:6]], PEND_OKAY);
+    pend_expect_line("AR_c", 8'h23, first_c, 0, pend_written[a_addr[39:6]], PEND_OKAY);
     pend_expect_after_ack("AR_a", a_addr, pend_written[a_addr[39:6]], start);
   endtask
 
