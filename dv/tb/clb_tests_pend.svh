@@ -212,15 +212,17 @@
       tb_error($sformatf("%s: read requested at %0d, before the CompAck of the older write at %0d", what, req, ack));
   endfunction
 
-  // AW0 of 256 full beats from master 0 sends W data only after a later read of its own; master 1 reads
-  // a line in the half of AW0 that has no write tracker yet, before that read
+  // AW0 of 256 full beats from master 0 sends W data only after a later read of its own; masters 1 and 3
+  // read a line in the half of AW0 that has no write tracker yet, before that read
   task automatic pend_unsplit_case(input bit [39:0] base, input bit with_commit);
     int lines;
     int a_line;
     int w0;
     int ha;
     int hb;
+    int hc;
     int first_a;
+    int first_c;
     longint start;
     bit [39:0] a_addr;
     lines = 256 * DATA_BYTES / 64;
@@ -239,6 +241,11 @@
     first_a = pend_first(8'h21);
     pend_read(8'h21, a_addr, 1, user(1, 0), PROT_SEC, ha);
     pend_wait_ar(ha, 500, "AR_a");
+
+    $display("[%0d] pend: AR_c of master 3 to the same line", cycle);
+    first_c = pend_first(8'h23);
+    pend_read(8'h23, a_addr, 1, user(3, 0), PROT_SEC, hc);
+    pend_wait_ar(hc, 500, "AR_c");
     if (with_commit) begin
       $display("[%0d] pend: COMMIT while AW0 waits for its W data", cycle);
       reg_write(12'h00C, 32'h1);
@@ -254,11 +261,14 @@
     // The write splitter stops for the commit, so AR_a stays pending until the commit has ended
     if (with_commit) begin
       pend_wait_commit(20000, "COMMIT beside AW0");
-      if (u_axi.read_returned(ha)) tb_error("AR_a returned before the commit ended, while AW0 could not be split");
+      if (u_axi.read_returned(ha) || u_axi.read_returned(hc))
+        tb_error("AR_a or AR_c returned before the commit ended, while AW0 could not be split");
     end
     pend_wait_read(ha, 20000, "AR_a");
+    pend_wait_read(hc, 20000, "AR_c");
     pend_wait_idle(20000, "AW0 and its reads");
     pend_expect_line("AR_a", 8'h21, first_a, 0, pend_written[a_addr[39:6]], PEND_OKAY);
+    pend_expect_line("AR_c", 8'h23, first_c, 0, pend_written[a_addr[39:6]], PEND_OKAY);
     pend_expect_after_ack("AR_a", a_addr, pend_written[a_addr[39:6]], start);
   endtask
 
@@ -703,11 +713,13 @@
   endtask
 
   // NUM_RD - 1 read lines held on one write whose W data waits for a later read, which then takes the
-  // last free read tracker
+  // last free read tracker. Two masters read each held line on their own IDs, and master 1 reads one more
+  // line when NUM_RD - 1 is odd.
   task automatic test_pend_held_reads_one_free();
     bit [39:0] base;
     int lines;
-    int extra;
+    int shared;
+    int half;
     int w;
     int h;
     int h2;
@@ -717,7 +729,8 @@
     longint start;
     base = 40'h00_5700_0000;
     lines = NUM_WR;
-    extra = NUM_RD - 1 - lines;
+    shared = (NUM_RD - 1) / 2;
+    half = shared / 2;
     home_fast();
     set_strong(1);
 
@@ -726,26 +739,26 @@
     pend_write(8'h01, base, lines, user(0, 0), u_axi.WAIT_LATER, w);
     pend_wait_aw(w, 500, "write");
 
-    $display("[%0d] pend: %0d read lines of the write, then the read that its W data waits for", cycle,
-             lines + extra);
+    $display("[%0d] pend: %0d read lines of the write, %0d lines read by both masters, then the read W waits for",
+             cycle, NUM_RD - 1, shared);
     first_a = pend_first(8'h21);
-    pend_read(8'h21, base, lines / 2, user(1, 0), PROT_SEC, h);
+    pend_read(8'h21, base, NUM_RD - 1 - shared, user(1, 0), PROT_SEC, h);
     first_b = pend_first(8'h22);
-    pend_read(8'h22, base + 40'(lines / 2) * 40'h40, lines - lines / 2, user(2, 0), PROT_SEC, h);
-    first_c = first_a + lines / 2 * BEATS_PER_LINE;
-    pend_read(8'h21, base, extra, user(1, 0), PROT_SEC, h);
+    pend_read(8'h22, base + 40'(half) * 40'h40, shared - half, user(2, 0), PROT_SEC, h);
+    first_c = first_b + (shared - half) * BEATS_PER_LINE;
+    pend_read(8'h22, base, half, user(2, 0), PROT_SEC, h);
     pend_read(8'h03, pend_spare(), 1, user(0, 0), PROT_SEC, h2);
     u_axi.name_wait_read(w, h2);
     pend_wait_read(h2, 4000, "read with the last free tracker");
     pend_wait_idle(20000, "write and its reads");
-    for (int k = 0; k < lines / 2; k++)
-      pend_expect_line("first read of master 1", 8'h21, first_a, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
-    for (int k = 0; k < lines - lines / 2; k++)
-      pend_expect_line("read of master 2", 8'h22, first_b, k, pend_written[base[39:6] + 34'(lines / 2 + k)],
+    for (int k = 0; k < NUM_RD - 1 - shared; k++)
+      pend_expect_line("read of master 1", 8'h21, first_a, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
+    for (int k = 0; k < shared - half; k++)
+      pend_expect_line("first read of master 2", 8'h22, first_b, k, pend_written[base[39:6] + 34'(half + k)],
                        PEND_OKAY);
-    for (int k = 0; k < extra; k++)
-      pend_expect_line("second read of master 1", 8'h21, first_c, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
-    for (int k = 0; k < lines; k++)
+    for (int k = 0; k < half; k++)
+      pend_expect_line("second read of master 2", 8'h22, first_c, k, pend_written[base[39:6] + 34'(k)], PEND_OKAY);
+    for (int k = 0; k < NUM_RD - 1 - shared; k++)
       pend_expect_after_ack("held read", base + 40'(k) * 40'h40, pend_written[base[39:6] + 34'(k)], start);
   endtask
 
@@ -794,6 +807,38 @@
     gate_h.push_back(u_axi.last_read);
   endtask
 
+  // Count read requests sent while a read of their line from another master waited for its data
+  function automatic int pend_cross_master_reads(longint after);
+    int open[bit [33:0]][int];
+    int hits;
+    int r;
+    hits = 0;
+    r = 0;
+    foreach (u_home.req_log[i]) begin
+      bit [33:0] line;
+      int master;
+      if (u_home.req_log[i].cycle < after || op_is_write(u_home.req_log[i].op) || !u_home.req_log[i].allow_retry)
+        continue;
+      while (r < u_home.read_log.size() && u_home.read_log[r].cycle < u_home.req_log[i].cycle) begin
+        if (u_home.read_log[r].cycle >= after && open.exists(u_home.read_log[r].line) &&
+            open[u_home.read_log[r].line].exists(int'(u_home.read_log[r].master)))
+          open[u_home.read_log[r].line][int'(u_home.read_log[r].master)]--;
+        r++;
+      end
+      line = u_home.req_log[i].line;
+      master = int'(u_home.req_log[i].master);
+      if (open.exists(line))
+        foreach (open[line][other])
+          if (other != master && open[line][other] > 0) begin
+            hits++;
+            break;
+          end
+      if (!open.exists(line) || !open[line].exists(master)) open[line][master] = 0;
+      open[line][master]++;
+    end
+    return hits;
+  endfunction
+
   task automatic test_random_strong_w_after_r(input int count, input int budget);
     int reader_h[$];
     int reader_lines[$];
@@ -805,6 +850,8 @@
     int long_count[$];
     int open_lines;
     int peak_lines;
+    int overlaps;
+    longint start;
     int n_gated;
     int n_long;
     int n_reads;
@@ -821,6 +868,7 @@
     n_reads = 0;
     n_tail_reads = 0;
     n_writes = 0;
+    start = cycle;
     peak_lines = 0;
 
     for (int i = 0; i < count && !pend_hung; i++) begin
@@ -898,8 +946,7 @@
           n_gated++;
         end
       end else if (pick < 85) begin
-        // Read of written lines, often in the second half of a recent long write; each reader keeps to
-        // its own 4-line blocks
+        // Read of written lines by any reader, often in the second half of a recent long write
         int k;
         int block;
         bit [39:0] addr;
@@ -916,7 +963,7 @@
         end else begin
           block = $urandom % (PEND_RAND_LINES / 4);
         end
-        k = block % PEND_READERS;
+        k = $urandom % PEND_READERS;
         pend_rand_block_burst(PEND_RAND_WR + 40'(block) * 40'h100, addr, len, size, kind, lines);
 
         // Keep the reads that can be held within the budget; with at most six reads that W data waits
@@ -949,6 +996,9 @@
              cycle, n_writes, n_long, n_gated, n_reads, n_tail_reads);
     $display("[%0d] pend: at most %0d read lines open of a budget of %0d", cycle, peak_lines, budget);
     pend_wait_idle(40000, "random traffic");
+    overlaps = pend_cross_master_reads(start);
+    $display("[%0d] pend: %0d read requests met a read of their line from another master", cycle, overlaps);
+    if (overlaps == 0) tb_error("no two masters had reads of one line in flight together");
     set_gaps(0, 0, 0);
     set_backpressure(0, 0);
 
