@@ -195,6 +195,8 @@ module clb_tb
   );
 
   // Write tracker occupancy, reported by the performance tests
+  // A netlist has no tracker hierarchy, so gate-level runs leave the probe out.
+`ifndef CLB_NETLIST
   clb_wr_occupancy #(
     .NUM_WR (NUM_WR)
   ) u_wr_occ (
@@ -216,6 +218,7 @@ module clb_tb
     .i_txdat_valid(txdat_valid),
     .i_txdat      (txdat)
   );
+`endif
 
   clb_axi_master #(
     .DATA_W (DATA_W)

@@ -588,10 +588,14 @@
       axi_write(8'h01, LINK_BASE + 40'(n) * 40'(16 * DATA_W / 8), 15, LINK_SIZE, 1, 3'b000, 6'd0, data, strb);
     end
     while (link_w_beats < 2000) @(posedge clk);
+`ifndef CLB_NETLIST
     u_wr_occ.start();
+`endif
     link_measure(1'b1, 2000, window, ratio, beats, cycles);
+`ifndef CLB_NETLIST
     u_wr_occ.stop();
     u_wr_occ.report();
+`endif
     link_report_target("ordered write bandwidth", ratio, beats, cycles, 0.90,
                        "one id, strong mode, full lines, grant 40-100, Comp 1-4, 5% retried, Retry 4-12, CreditGrant 8-24, link credits 15");
     wait_idle();
