@@ -47,6 +47,7 @@ fi
 
 # List the packages, cell models, macro model, netlist and checker
 cat > "$work/files.f" <<LIST
++define+CLB_NETLIST
 $(grep -v -E '^[[:space:]]*(//|#)' rtl/clb.f | grep -E '_pkg\.sv[[:space:]]*$')
 $(ls "$cell_dir"/asap7sc7p5t_*_RVT_*.v)
 $cell_dir/empty.v
