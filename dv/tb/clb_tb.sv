@@ -243,6 +243,17 @@ module clb_tb
     .i_pslverr (pslverr)
   );
 
+  // Test plan cover points
+  clb_cover #(
+    .DATA_W      (DATA_W),
+    .NUM_RD      (NUM_RD),
+    .NUM_WR      (NUM_WR),
+    .NUM_REGIONS (NUM_REGIONS)
+  ) u_cover (
+    .i_clk   (clk),
+    .i_rst_n (rst_n)
+  );
+
   // Reference model and error count
   clb_ref_model model;
   int error_count;
