@@ -383,6 +383,7 @@ module clb_tb
   `include "clb_tests_ext.svh"
   `include "clb_tests_commit.svh"
   `include "clb_tests_mut.svh"
+  `include "clb_tests_cov.svh"
 
   // Test dispatcher
   initial begin
@@ -404,6 +405,7 @@ module clb_tb
     if (!found) run_ext_test(test_name, found);
     if (!found) run_commit_test(test_name, found);
     if (!found) run_mut_test(test_name, found);
+    if (!found) run_cov_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
