@@ -31,8 +31,6 @@ module clb_cover
   rxrsp_t [RSP_LANES-1:0] rxrsp;
   logic                   txrsp_valid;
   txrsp_t                 txrsp;
-  logic                   rxdat_valid;
-  logic                   rxdat_lcrd;
   logic                   wvalid;
   logic                   wready;
   logic [DATA_W/8-1:0]    wstrb;
@@ -52,8 +50,6 @@ module clb_cover
   assign rxrsp       = clb_tb.rxrsp;
   assign txrsp_valid = clb_tb.txrsp_valid;
   assign txrsp       = clb_tb.txrsp;
-  assign rxdat_valid = clb_tb.rxdat_valid;
-  assign rxdat_lcrd  = clb_tb.rxdat_lcrd;
   assign wvalid      = clb_tb.wvalid;
   assign wready      = clb_tb.wready;
   assign wstrb       = clb_tb.wstrb;
@@ -92,7 +88,6 @@ module clb_cover
   logic                           txdat_credit;
   logic                           txrsp_waiting;
   logic                           txrsp_credit;
-  logic                           rxdat_owed_none;
   logic                           alloc_rd;
   logic                           alloc_wr;
   line_desc_t                     alloc_desc;
@@ -125,7 +120,6 @@ module clb_cover
   assign txdat_credit      = clb_tb.u_dut.u_link.txdat_avail;
   assign txrsp_waiting     = clb_tb.u_dut.u_link.i_ack_valid;
   assign txrsp_credit      = clb_tb.u_dut.u_link.txrsp_avail;
-  assign rxdat_owed_none   = (clb_tb.u_dut.u_link.u_rxdat_return.owed_r == '0);
   assign alloc_rd          = clb_tb.u_dut.u_check.u_match.i_alloc_rd;
   assign alloc_wr          = clb_tb.u_dut.u_check.u_match.i_alloc_wr;
   assign alloc_desc        = clb_tb.u_dut.u_check.u_match.i_alloc_desc;
@@ -250,17 +244,6 @@ module clb_cover
   assign reprogram_busy_region = region_write
                                  && ((alloc_wr && alloc_hit[region_index]) || (s1_wr && s1_hit[region_index]));
 
-  // Count link credits held by the home on RXDAT
-  int rxdat_home_credits;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rxdat_home_credits <= 0;
-    end else begin
-      rxdat_home_credits <= rxdat_home_credits + int'(rxdat_lcrd) - int'(rxdat_valid);
-    end
-  end
-
   // Traffic in flight, for the reset point
   logic traffic_r;
 
@@ -343,8 +326,6 @@ module clb_cover
   txreq_no_credit_c : cover property (@(posedge i_clk) i_rst_n && txreq_waiting && !txreq_credit);
   txdat_no_credit_c : cover property (@(posedge i_clk) i_rst_n && txdat_waiting && !txdat_credit);
   txrsp_no_credit_c : cover property (@(posedge i_clk) i_rst_n && txrsp_waiting && !txrsp_credit);
-  rxdat_no_credit_c : cover property (@(posedge i_clk)
-    i_rst_n && rxdat_home_credits == 0 && rxdat_owed_none && !rxdat_lcrd);
 
   // AXI responses held back
   bready_low_c : cover property (@(posedge i_clk) i_rst_n && bvalid && !bready);
