@@ -61,11 +61,71 @@
     wait_idle();
   endtask
 
+  // Oldest write of a chain retried only after three younger writes are granted. The younger
+  // writes must still send their CompAcks after the oldest one.
+  task automatic cov_oldest_retried_late();
+    bit [39:0] a[4];
+    u_home.set_trackers(16);
+    u_home.set_grant_latency(2, 4);
+    u_home.set_comp_latency(1, 2);
+    u_home.set_retry(0, 40, 50, 8, 24);
+    u_home.set_credits(8, 8, 8);
+    foreach (a[k]) a[k] = COV_BASE + 40'h40_0000 + 40'(k) * 40'h40;
+    u_home.force_retry(a[0], 1, 20);
+    $display("[%0d] cov: four writes on id 1, the first retried 40 to 50 cycles after its request", cycle);
+    foreach (a[k]) write_lines(8'h1, a[k], 1, PROT_SEC, 6'h0);
+    wait_idle();
+    if (link_req_cycle(a[0], 0) < 0) tb_error("the oldest write was never re-sent");
+    for (int k = 1; k < 4; k++) begin
+      link_expect_before($sformatf("CompAck of write %0d", k - 1), link_ack_cycle(a[k-1]),
+                         $sformatf("CompAck of write %0d", k), link_ack_cycle(a[k]));
+    end
+
+    // Read the lines back
+    foreach (a[k]) read_lines(8'h2, a[k], 1, PROT_SEC, 6'h0);
+    wait_idle();
+  endtask
+
+  // WRAP bursts of 16 beats whose wrap block spans two regions in either build. Region 0 is snooped
+  // with tag 0 and region 1 non-snooped with tag 2, so a tag 0 read fails only in region 1.
+  task automatic cov_wrap_regions();
+    bit [39:0] a;
+    bit [39:0] half;
+    a = COV_BASE + 40'h50_0000;
+    half = 40'(8 * DATA_BYTES);
+    home_fast();
+    set_region(0, a, half, attr(0, 1, 0, 8'hFF));
+    set_region(1, a + half, half, attr(0, 0, 2, 8'hFF));
+    commit();
+    $display("[%0d] cov: WRAP bursts across regions of %0d bytes", cycle, half);
+    write_rand(8'h1, a + half + 40'h40, 15, MAX_SIZE, 2, PROT_SEC, user(0, 0), 0);
+    write_rand(8'h1, a + 40'h40, 15, MAX_SIZE, 2, PROT_SEC, user(0, 0), 1);
+    wait_idle();
+    axi_read(8'h2, a + half + 40'h40, 15, MAX_SIZE, 2, PROT_SEC, user(0, 0));
+    axi_read(8'h2, a + 40'h40, 15, MAX_SIZE, 2, PROT_SEC, user(0, 2));
+    wait_idle();
+  endtask
+
+  // Many single-line reads with frequent, quick retries, so that both lanes carry a read Retry
+  // in one cycle
+  task automatic cov_read_retry_pairs();
+    u_home.set_trackers(32);
+    u_home.set_grant_latency(5, 20);
+    u_home.set_comp_latency(1, 4);
+    u_home.set_retry(60, 1, 2, 2, 8);
+    $display("[%0d] cov: 200 reads, 60%% retried one or two cycles after the request", cycle);
+    for (int n = 0; n < 200; n++) read_lines(8'(n % 8), COV_BASE + 40'h60_0000 + 40'(n) * 40'h40, 1, PROT_SEC, 6'h0);
+    wait_idle();
+  endtask
+
   task automatic run_cov_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "cov_trackers_full": cov_trackers_full();
       "cov_backpressure": cov_backpressure();
+      "cov_oldest_retried_late": cov_oldest_retried_late();
+      "cov_wrap_regions": cov_wrap_regions();
+      "cov_read_retry_pairs": cov_read_retry_pairs();
       default: found = 1'b0;
     endcase
   endtask
