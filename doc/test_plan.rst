@@ -1,0 +1,203 @@
+Test plan
+=========
+
+The bridge is verified at the top level by one testbench (``dv/tb``): an AXI master, an APB master,
+a home node model with variable latency, retries, credit grants, line holding and memory, and a
+transaction-level reference model that predicts every AXI response and the final memory image.
+Every test is listed with its build and seed in ``dv/tests/cases/`` and passes in both builds.
+
+The same tests run twice. ``make test`` runs them in the simulator. ``make coverage`` builds the
+same testbench with Verilator, runs every listed test with its seed, merges the line and branch
+coverage of the RTL per build and checks the cover points below.
+
+Coverage goals
+--------------
+
+=================== ========= ============================================================
+Measure             Goal      Scope
+=================== ========= ============================================================
+Line coverage       90%       every file in ``rtl/``, per build, all tests of that build merged
+Branch coverage     90%       every file in ``rtl/``, per build, all tests of that build merged
+Cover points        every one hit in the builds named in the table below
+=================== ========= ============================================================
+
+The figures are those that ``verilator_coverage`` writes to its lcov file for the ``rtl/`` files
+(``DA`` records for lines, ``BRDA`` records for branches). The testbench is not counted. Code that
+no test can reach may be switched off with ``coverage_off`` and ``coverage_on`` comments in the RTL,
+each with its reason on the line above, and is then listed under Results.
+
+Tests that need a feature Verilator lacks are named, with the reason, in
+``dv/coverage/skip.txt``. They still run under ``make test``.
+
+Cover points
+------------
+
+The cover points are in the checker ``clb_cover`` (``dv/tb/clb_cover.sv``), which is placed in the
+testbench and reads the ports of the bridge and, where a case cannot be seen at the ports, its
+internal state. Each row names the tests that reach the case. The Builds column says where the
+point must be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 30 12
+
+   * - Feature or corner case
+     - Tests
+     - Cover points
+     - Builds
+   * - Every request opcode (ReadOnce, ReadNoSnoop, WriteUniqueFull, WriteUniquePtl, WriteNoSnoop)
+     - ``test_bursts``, ``test_check_fail``, ``test_overlap``, ``test_random``, ``test_zero_strobe``
+     - ``txreq_cg.op_cp`` bins ``read_once``, ``read_no_snoop``, ``write_unique_full``,
+       ``write_unique_ptl``, ``write_no_snoop``
+     - both
+   * - Every response kind on each RXRSP lane
+     - ``link_r10_dual_rsp``, ``link_stress``, ``link_r5_credit_age``, ``test_retry_order``
+     - ``lane0_retry_c``, ``lane0_credit_grant_c``, ``lane0_write_grant_c``, ``lane0_comp_c``
+       and the same four for lane 1
+     - both
+   * - Two responses in one cycle
+     - ``link_r10_dual_rsp``, ``link_stress``
+     - ``two_responses_c``
+     - both
+   * - Retry of each class, its CreditGrant and the re-sent request
+     - ``link_stress``, ``link_stress_tight``, ``test_random``, ``cov_read_retry_pairs`` (reads),
+       ``link_r5_credit_age``, ``link_oldest_retried``, ``test_retry_order`` (writes)
+     - ``read_retry_c``, ``write_retry_c``, ``read_grant_taken_c``, ``write_grant_taken_c``,
+       ``read_resend_c``, ``write_resend_c``
+     - both
+   * - Oldest write retried after three younger writes are granted
+     - ``cov_oldest_retried_late`` (the Retry arrives after three younger WriteGrants),
+       ``link_oldest_retried`` (the re-sent request follows three younger WriteGrants)
+     - ``oldest_retried_c``
+     - both
+   * - Failing write between two passing writes of one chain
+     - ``link_fail_middle``, ``test_random``, ``test_b_order``
+     - ``fail_between_c``
+     - both
+   * - WRAP burst whose lines fall in two regions
+     - ``cov_wrap_regions``, ``test_wrap_regions`` (large build only, because the 16-beat wrap
+       block of the small build stays inside one region)
+     - ``wrap_two_regions_c``
+     - both
+   * - All-zero strobe beat
+     - ``test_zero_strobe``, ``test_bursts``, ``test_r4``
+     - ``zero_strobe_beat_c``
+     - both
+   * - Region registers written while writes to that region are in the checker
+     - ``test_commit_inflight``
+     - ``reprogram_busy_region_c``
+     - both
+   * - COMMIT waiting for W data
+     - ``test_commit_wait_w``, ``test_commit_inflight``, ``test_copy_engine``
+     - ``commit_wait_data_c``
+     - both
+   * - COMMIT waiting for a CreditGrant
+     - ``test_commit_credit_wait``, ``test_commit_mode``
+     - ``commit_wait_credit_c``
+     - both
+   * - Mode change, weak to strong and strong to weak
+     - ``test_commit_mode``, ``link_r15_mode_change``, ``test_regs``
+     - ``mode_to_strong_c``, ``mode_to_weak_c``
+     - both
+   * - Every write tracker busy, every read tracker busy
+     - ``cov_trackers_full``, ``link_stress``, ``test_random``
+     - ``write_trackers_full_c``, ``read_trackers_full_c``
+     - both
+   * - Strong-mode read held while an older AW of its range is not fully split
+     - ``test_r1``, ``test_r4``, ``test_mut_read_past_burst``, ``test_random_strong``
+     - ``strong_read_held_c``
+     - both
+   * - Link credits exhausted on TXREQ, TXDAT and TXRSP with a flit waiting
+     - ``link_stress_tight``, ``cov_backpressure``
+     - ``txreq_no_credit_c``, ``txdat_no_credit_c``, ``txrsp_no_credit_c``
+     - both
+   * - BREADY and RREADY low with a response waiting
+     - ``test_b_order``, ``test_bursts_gaps``, ``test_random``, ``cov_backpressure``
+     - ``bready_low_c``, ``rready_low_c``
+     - both
+   * - PSLVERR for a non-secure access and for a CTRL or region write during a commit
+     - ``test_regs`` (non-secure), ``test_commit_wait_w``, ``test_commit_credit_wait`` (commit)
+     - ``pslverr_nonsecure_c``, ``pslverr_commit_ctrl_c``, ``pslverr_commit_region_c``
+     - both
+   * - Reset with traffic in flight
+     - ``test_reset_traffic``, ``test_apb_reset``, ``test_random_init``
+     - ``reset_in_traffic_c``
+     - both
+
+Note that ``strong_read_held_c`` is placed on the hold of the read splitter
+(``clb_axi_req.rd_hold``), which is where the bridge holds a strong-mode read today.
+
+RXRSP and RXDAT credits are not cover points, because the home cannot run out of them. The bridge
+takes every RXRSP flit and every RXDAT flit in the cycle after it arrives (the reorder buffer asserts
+that it is always ready for a flit), and it returns the credit two cycles after the flit. The four
+credits of an RXRSP lane and the eight of RXDAT cover that loop for a home that sends one flit a
+cycle.
+
+Results
+-------
+
+Measured by ``make coverage`` on both builds, all listed tests merged per build:
+
+============== ===================== ===================== ============
+Build          Lines                 Branches              Cover points
+============== ===================== ===================== ============
+Large          1374 of 1384 (99.3%)  812 of 831 (97.7%)    41 of 41
+Small          1374 of 1384 (99.3%)  812 of 831 (97.7%)    41 of 41
+============== ===================== ===================== ============
+
+No code is excluded. The points that are never hit, in both builds, are these:
+
+- ``clb_check_commit``: the default item of the commit state case, which the state register, with
+  its four named states, never selects.
+- ``clb_wr_trk``: the default item of the case on the response kind. The link routes only
+  WriteGrant, Comp and Retry to the write tracker.
+- ``clb_rd_trk``: the function ``above``, which nothing calls, and the branch that spreads two read
+  Retries of one cycle over both retry banks. No test has made the home send two read Retries in one
+  cycle (``cov_read_retry_pairs`` tries).
+- ``clb_check_regs``: FAULT_STATUS.COUNT saturating at 0xFFFF, which takes 65,536 failing lines.
+- ``clb_fifo``: the taken branch of the pointer wrap in ``ptr_inc``. The pointers do wrap, because
+  the function body runs more often than its else branch, but Verilator does not count an ``if``
+  whose branch returns from the function early.
+
+Running coverage
+----------------
+
+``make coverage`` calls ``dv/coverage/run.sh``. It builds the testbench for each build with
+Verilator (``--coverage-line --coverage-user``, assertions on, X values randomized when asked),
+runs the listed tests in parallel, merges each build with ``verilator_coverage`` and judges the
+result with ``dv/coverage/gate.py``. The Verilator control file ``dv/coverage/clb_cov.vlt`` switches
+coverage off for the testbench files. Every test log and coverage database is kept under
+``build/coverage/``. Set ``JOBS`` to limit the parallel runs. Entries of a list whose build ends in
+``+randinit`` run with ``+verilator+rand+reset+2``.
+
+To see which lines are missed, annotate the merged database of a build::
+
+    verilator_coverage --annotate build/coverage/annotate build/coverage/large/merged.dat
+
+Other features
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Tests
+   * - INCR up to 256 beats, WRAP, FIXED, narrow, unaligned and 4 KB crossing bursts
+     - ``test_bursts``, ``test_bursts_gaps``, ``test_random``, ``test_random_strong``
+   * - Region rules (secure bit, master mask, tag direction, default region, overlapping regions)
+     - ``test_check_fail``, ``test_overlap``, ``test_fault_irq``
+   * - Fault record, COUNT and interrupt
+     - ``test_fault_irq``, ``test_check_fail``
+   * - Same-line hold in one chain and across chains
+     - ``link_same_line_chain``, ``link_same_line_chains``
+   * - CompAck order and BRESP order per ID
+     - ``test_b_order``, ``test_retry_order``, ``link_r8_inorder``, ``link_r17_no_block``
+   * - Unexpected link responses and LINK_ERR
+     - ``test_link_err``
+   * - Registers, reset values and the C header
+     - ``test_regs``, ``test_apb_reset``
+   * - Random initial state
+     - ``test_random_init``
+   * - Latency and bandwidth targets
+     - ``test_latency``, ``perf_read_bw``, ``perf_write_bw``, ``perf_duplex``
