@@ -80,9 +80,13 @@ run_one() {
   local test=$1 build=$2 seed=$3
   local base=${build%%+*}
   local opts=(+verilator+seed+"$seed")
+  case "$base" in
+    large | small) ;;
+    *) echo "RESULT $test $build $seed FAIL unknown build"; return ;;
+  esac
   case " $builds " in
     *" $base "*) ;;
-    *) return ;;
+    *) echo "RESULT $test $build $seed NOTRUN build not selected"; return ;;
   esac
   case "$build" in
     *+randinit) opts+=(+verilator+rand+reset+2) ;;
@@ -113,13 +117,12 @@ results=$(printf '%s\n' "$runs" | while read -r line; do printf '%s\0' "$line"; 
 
 # Judge against the expected outcome
 while read -r test build seed expect reason; do
-  case " $builds " in
-    *" ${build%%+*} "*) ;;
-    *) continue ;;
-  esac
   got=$(echo "$results" | awk -v t="$test" -v b="$build" -v s="$seed" '$2==t && $3==b && $4==s {print $5}')
   if [ -z "$got" ]; then
     echo "MISSING $test $build $seed"
+    status=1
+  elif [ "$got" = "NOTRUN" ]; then
+    echo "NOT RUN $test $build $seed, its build is not in BUILDS"
     status=1
   elif [ "$got" = "SKIP" ]; then
     echo "SKIPPED $test $build $seed, named in dv/coverage/skip.txt"
