@@ -271,6 +271,19 @@ module clb_tb
     .i_pslverr (pslverr)
   );
 
+  // Test plan cover points
+`ifndef CLB_NETLIST
+  clb_cover #(
+    .DATA_W      (DATA_W),
+    .NUM_RD      (NUM_RD),
+    .NUM_WR      (NUM_WR),
+    .NUM_REGIONS (NUM_REGIONS)
+  ) u_cover (
+    .i_clk   (clk),
+    .i_rst_n (rst_n)
+  );
+`endif
+
   // Reference model and error count
   clb_ref_model model;
   int error_count;
@@ -401,6 +414,7 @@ module clb_tb
   `include "clb_tests_commit.svh"
   `include "clb_tests_mut.svh"
   `include "clb_tests_pend.svh"
+  `include "clb_tests_cov.svh"
 
   // Test dispatcher
   initial begin
@@ -423,6 +437,7 @@ module clb_tb
     if (!found) run_commit_test(test_name, found);
     if (!found) run_mut_test(test_name, found);
     if (!found) run_pend_test(test_name, found);
+    if (!found) run_cov_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
