@@ -242,11 +242,6 @@ module clb_rd_trk
     return (high != '0) ? high : low;
   endfunction
 
-  // Mask of the positions above a one-hot winner
-  function automatic rd_vec_t above(input rd_vec_t win);
-    return ~(win | (win - 1'b1));
-  endfunction
-
   // Mask of the positions above the lowest set bit, taken from the vector itself
   function automatic rd_vec_t above_lowest(input rd_vec_t vec);
     return ~(vec ^ (vec - 1'b1));
