@@ -4,3 +4,4 @@ dv/tb/clb_axi_master.sv
 dv/tb/clb_apb_master.sv
 dv/tb/clb_home.sv
 dv/tb/clb_tb.sv
+dv/sva/clb_top_sva.sv
