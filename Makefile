@@ -9,7 +9,7 @@ SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
 SLANG_LINT := slang --top clb_top -f rtl/clb.f
 
-.PHONY: all lint test test-unit elab mutants synth model clean
+.PHONY: all lint test test-unit elab mutants formal synth model clean
 
 all: lint test elab
 
@@ -50,6 +50,10 @@ elab:
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
 	dv/mutants/run.sh $(BUILD_DIR)/mutants
+
+# Prove the top-level properties and the unit assertions at the formal size
+formal:
+	formal/run.sh
 
 # Synthesize the large build and time it at the slow corner
 synth:

@@ -1,0 +1,80 @@
+[tasks]
+order prop
+fail prop
+resp prop
+rorder prop
+tag prop
+acktime prop
+reach_order_weak reach
+reach_order_strong reach
+reach_fail reach
+reach_resp reach
+reach_rorder reach
+reach_tag reach
+reach_ack_time reach
+
+[options]
+mode bmc
+aigsmt none
+prop: depth 20
+reach: depth 30
+
+[engines]
+abc bmc3
+
+[script]
+order: read_slang -D CLB_PROP_ORDER clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
+fail: read_slang -D CLB_PROP_FAIL clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
+resp: read_slang -D CLB_PROP_RESP clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top
+rorder: read_slang -D CLB_PROP_RORDER clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
+tag: read_slang -D CLB_PROP_TAG clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top
+acktime: read_slang -D CLB_PROP_ACK_TIME clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0 -G BOUNDED=1
+reach_order_weak: read_slang -D CLB_REACH=reach_order_weak clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
+reach_order_strong: read_slang -D CLB_REACH=reach_order_strong clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
+reach_fail: read_slang -D CLB_REACH=reach_fail clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
+reach_resp: read_slang -D CLB_REACH=reach_resp clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top
+reach_rorder: read_slang -D CLB_REACH=reach_rorder clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
+reach_tag: read_slang -D CLB_REACH=reach_tag clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top
+reach_ack_time: read_slang -D CLB_REACH=reach_ack_time clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0 -G BOUNDED=1
+prep -top clb_formal_top
+flatten
+cutpoint w:u_dut.u_check.u_regs.active_*
+memory_map
+opt -fast
+techmap
+opt -fast
+splitnets
+select -set coi t:$check %ci*
+select -set drop * @coi %d
+delete @drop
+opt_clean
+
+[files]
+../rtl/clb_pkg.sv
+../rtl/clb_link_pkg.sv
+../rtl/clb_fifo.sv
+../rtl/clb_ram_1p.sv
+../rtl/clb_split.sv
+../rtl/clb_axi_req.sv
+../rtl/clb_axi_wdat.sv
+../rtl/clb_axi_resp.sv
+../rtl/clb_axi_in.sv
+../rtl/clb_check_match.sv
+../rtl/clb_check_regs.sv
+../rtl/clb_check_commit.sv
+../rtl/clb_check.sv
+../rtl/clb_hazard.sv
+../rtl/clb_rd_rob.sv
+../rtl/clb_rd_trk.sv
+../rtl/clb_wr_age.sv
+../rtl/clb_wr_rr.sv
+../rtl/clb_wr_ack.sv
+../rtl/clb_wr_trk.sv
+../rtl/clb_link_lcrd.sv
+../rtl/clb_link_return.sv
+../rtl/clb_link_rsp.sv
+../rtl/clb_link.sv
+../rtl/clb_top.sv
+clb_formal_env.sv
+clb_formal_mon.sv
+clb_formal_top.sv

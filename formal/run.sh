@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Run the formal proofs and summarize them
+set -u
+cd "$(dirname "$0")/.."
+out=build/formal
+jobs=${FORMAL_JOBS:-2}
+tasks=${FORMAL_TASKS:-"order fail resp rorder tag acktime units reach_order_weak reach_order_strong reach_fail reach_resp reach_rorder reach_tag reach_ack_time"}
+
+# Refuse to run without the tools
+for tool in sby yosys yosys-abc yices-smt2 python3; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "formal: missing tool: $tool"
+    exit 1
+  fi
+done
+if ! yosys -p "help read_slang" >/dev/null 2>&1; then
+  echo "formal: yosys has no read_slang"
+  exit 1
+fi
+
+mkdir -p "$out"
+export out
+
+# Rewrite the unit assertions into a copy of the RTL
+echo "formal: rewriting unit assertions"
+python3 formal/unit_asserts.py rtl/clb.f "$out/unit_rtl" || exit 1
+
+# Run one task and record its outcome and time. A property passes when the bounded check
+# finds no violation. A reachability task passes when it finds its witness, and the step is kept.
+run_task() {
+  local task=$1 sby_file=formal/clb_formal.sby start status result detail
+  [ "$task" = "units" ] && sby_file=formal/clb_units.sby
+  start=$(date +%s)
+  echo "formal: $task started"
+  sby -f "$sby_file" -d "$out/$task" "$task" >"$out/$task.log" 2>&1
+  status=$(awk '{print $1; exit}' "$out/$task/status" 2>/dev/null)
+  [ -n "$status" ] || status=ERROR
+  result=FAIL
+  detail=$(grep -h "asserted in frame" "$out/$task/engine_0/logfile.txt" 2>/dev/null | sed -E 's/.*in frame ([0-9]+).*/step \1/')
+  case "$task" in
+    reach_*) [ "$status" = "FAIL" ] && [ -n "$detail" ] && result=PASS ;;
+    *) [ "$status" = "PASS" ] && result=PASS ;;
+  esac
+  echo "RESULT $task $result $(( $(date +%s) - start ))s ${status}${detail:+ at $detail}"
+}
+export -f run_task
+
+results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {})
+echo "$results" | grep -v '^RESULT'
+
+# Summarize and fail on anything but a pass
+echo "formal: summary"
+printf '%-20s %-7s %-7s %s\n' task result time engine
+status=0
+while read -r tag task result time detail; do
+  printf '%-20s %-7s %-7s %s\n' "$task" "$result" "$time" "$detail"
+  [ "$result" = "PASS" ] || status=1
+done < <(echo "$results" | grep '^RESULT' | sort)
+if [ $status -ne 0 ]; then
+  echo "formal: FAIL (see $out/<task>.log)"
+else
+  echo "formal: all proofs pass"
+fi
+exit $status
