@@ -8,7 +8,7 @@ module clb_top_sva
   parameter int NUM_RD = 96,
   parameter int NUM_WR = 64,
   parameter int NUM_REGIONS = 32,
-  parameter int ACK_BOUND = 8,
+  parameter int ACK_BOUND = 4,
   localparam int STRB_W = DATA_W / 8,
   localparam int BEATS_PER_LINE = 512 / DATA_W,
   localparam int NUM_IDS = 1 << ID_W,
@@ -440,7 +440,7 @@ module clb_top_sva
   fail_no_req_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !req_failing_r)
     else $error("write request for a line that fails the region check");
   fail_no_dat_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !dat_bad_r)
-    else $error("TXDAT flit for a line that is not granted");
+    else $error("TXDAT flit for a line that is not granted or that fails the region check");
 
   // One response per accepted burst, none for others
   b_accepted_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
