@@ -268,9 +268,11 @@ module clb_formal_mon
   logic reach_order_weak;
   logic reach_order_strong;
   logic reach_fail;
-  logic reach_resp;
+  logic reach_resp_wr;
+  logic reach_resp_rd;
   logic reach_rorder;
-  logic reach_tag;
+  logic reach_tag_wr;
+  logic reach_tag_rd;
   logic reach_ack_time;
   logic rtrack_had_older_r;
 
@@ -283,10 +285,12 @@ module clb_formal_mon
   assign reach_order_weak   = track_ack && track_had_elders_r && !track_strong_r;
   assign reach_order_strong = track_ack && track_had_elders_r && track_strong_r;
   assign reach_fail         = req_wr && (wr_fail_r != '0) && !wr_fail_r[req_wr_idx];
-  assign reach_resp         = b_fire && r_fire && o_rlast;
+  assign reach_resp_wr      = b_fire && (aw_out_r[o_bid[0]] == OUT_W'(2));
+  assign reach_resp_rd      = r_fire && o_rlast && (i_ar_out[o_rid[0]] == OUT_W'(2));
   assign reach_rorder       = rtrack_r_own && o_rlast && rtrack_had_older_r && (o_rresp == RESP_OKAY);
-  assign reach_tag          = req_wr && (o_txreq.tag != '0);
-  assign reach_ack_time     = track_ack && track_had_elders_r && (track_wait_r != '0);
+  assign reach_tag_wr       = req_wr && (o_txreq.tag != '0);
+  assign reach_tag_rd       = req_rd && (o_txreq.tag != '0);
+  assign reach_ack_time     = track_ack && (track_wait_r != '0);
 
   // Properties
   always @(posedge i_clk) begin

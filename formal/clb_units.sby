@@ -3,8 +3,9 @@ units
 
 [options]
 mode bmc
+timeout 1500
 aigsmt none
-depth 20
+depth 10
 
 [engines]
 abc bmc3

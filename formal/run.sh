@@ -2,9 +2,9 @@
 # Run the formal proofs and summarize them
 set -u
 cd "$(dirname "$0")/.."
-out=build/formal
+out=$(pwd)/build/formal
 jobs=${FORMAL_JOBS:-2}
-tasks=${FORMAL_TASKS:-"order fail resp rorder tag acktime units reach_order_weak reach_order_strong reach_fail reach_resp reach_rorder reach_tag reach_ack_time"}
+tasks=${FORMAL_TASKS:-"reach_fail reach_tag_wr reach_tag_rd reach_resp_wr reach_resp_rd reach_ack_time fail order tag_wr resp_wr acktime tag_rd resp_rd rorder reach_rorder units reach_order_weak reach_order_strong"}
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
@@ -28,11 +28,11 @@ python3 formal/unit_asserts.py rtl/clb.f "$out/unit_rtl" || exit 1
 # Run one task and record its outcome and time. A property passes when the bounded check
 # finds no violation. A reachability task passes when it finds its witness, and the step is kept.
 run_task() {
-  local task=$1 sby_file=formal/clb_formal.sby start status result detail
-  [ "$task" = "units" ] && sby_file=formal/clb_units.sby
+  local task=$1 sby_file=clb_formal.sby start status result detail
+  [ "$task" = "units" ] && sby_file=clb_units.sby
   start=$(date +%s)
   echo "formal: $task started"
-  sby -f "$sby_file" -d "$out/$task" "$task" >"$out/$task.log" 2>&1
+  (cd formal && sby -f "$sby_file" -d "$out/$task" "$task") >"$out/$task.log" 2>&1
   status=$(awk '{print $1; exit}' "$out/$task/status" 2>/dev/null)
   [ -n "$status" ] || status=ERROR
   result=FAIL
@@ -45,8 +45,7 @@ run_task() {
 }
 export -f run_task
 
-results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {})
-echo "$results" | grep -v '^RESULT'
+results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {} | tee /dev/stderr)
 
 # Summarize and fail on anything but a pass
 echo "formal: summary"

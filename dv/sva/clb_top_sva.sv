@@ -383,8 +383,9 @@ module clb_top_sva
         end
       end
 
-      // Time from the later of Comp and the elders' CompAcks to its own CompAck. A failing line finishes
-      // ahead of every CompAck, so cycles with a failing line in flight are not counted.
+      // Time from the later of Comp and the elders' CompAcks to its own CompAck. Only cycles with a TXRSP
+      // credit and no other CompAck count. A failing line finishes ahead of every CompAck, so cycles with a
+      // failing line in flight do not count either.
       fail_in_flight = 0;
       foreach (wlines[n]) if (!wlines[n].pass_known) fail_in_flight = 1;
       for (int n = 0; n < wlines.size(); n++) begin
