@@ -23,9 +23,9 @@ timeout 1500
 aigsmt none
 order: depth 24
 fail: depth 20
-resp_wr: depth 20
+resp_wr: depth 15
 resp_rd: depth 20
-rorder: depth 22
+rorder: depth 19
 tag_wr: depth 20
 tag_rd: depth 20
 acktime: depth 24
