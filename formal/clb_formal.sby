@@ -13,6 +13,7 @@ reach_fail reach
 reach_resp_wr reach
 reach_resp_rd reach
 reach_rorder reach
+reach_rorder_own reach
 reach_tag_wr reach
 reach_tag_rd reach
 reach_ack_time reach
@@ -25,7 +26,7 @@ order: depth 24
 fail: depth 20
 resp_wr: depth 15
 resp_rd: depth 20
-rorder: depth 19
+rorder: depth 22
 tag_wr: depth 20
 tag_rd: depth 20
 acktime: depth 24
@@ -49,6 +50,7 @@ reach_fail: read_slang -D CLB_REACH=reach_fail clb_pkg.sv clb_link_pkg.sv clb_fi
 reach_resp_wr: read_slang -D CLB_REACH=reach_resp_wr clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
 reach_resp_rd: read_slang -D CLB_REACH=reach_resp_rd clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
 reach_rorder: read_slang -D CLB_REACH=reach_rorder clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
+reach_rorder_own: read_slang -D CLB_REACH=reach_rorder_own clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
 reach_tag_wr: read_slang -D CLB_REACH=reach_tag_wr clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
 reach_tag_rd: read_slang -D CLB_REACH=reach_tag_rd clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
 reach_ack_time: read_slang -D CLB_REACH=reach_ack_time clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0 -G BOUNDED=1

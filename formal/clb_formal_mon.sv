@@ -271,6 +271,7 @@ module clb_formal_mon
   logic reach_resp_wr;
   logic reach_resp_rd;
   logic reach_rorder;
+  logic reach_rorder_own;
   logic reach_tag_wr;
   logic reach_tag_rd;
   logic reach_ack_time;
@@ -282,11 +283,14 @@ module clb_formal_mon
       rtrack_had_older_r <= (i_ar_out[i_arid[0]] != '0);
   end
 
-  assign reach_order_weak   = track_ack && track_had_elders_r && !track_strong_r;
-  assign reach_order_strong = track_ack && track_had_elders_r && track_strong_r;
+  assign reach_order_weak   = track_valid_r && (i_wr_state[track_idx_r] == W_COMPED) && (track_elders_r != '0)
+                           && !track_strong_r;
+  assign reach_order_strong = track_valid_r && (i_wr_state[track_idx_r] == W_COMPED) && (track_elders_r != '0)
+                           && track_strong_r;
   assign reach_fail         = req_wr && (wr_fail_r != '0) && !wr_fail_r[req_wr_idx];
   assign reach_resp_wr      = b_fire && (aw_out_r[o_bid[0]] == OUT_W'(2));
   assign reach_resp_rd      = r_fire && o_rlast && (i_ar_out[o_rid[0]] == OUT_W'(2));
+  assign reach_rorder_own   = rtrack_r_own && o_rlast && (rtrack_len_r != '0) && (o_rresp == RESP_OKAY);
   assign reach_rorder       = rtrack_r_own && o_rlast && rtrack_had_older_r && (o_rresp == RESP_OKAY);
   assign reach_tag_wr       = req_wr && (o_txreq.tag != '0);
   assign reach_tag_rd       = req_rd && (o_txreq.tag != '0);

@@ -4,7 +4,7 @@ set -u
 cd "$(dirname "$0")/.."
 out=$(pwd)/build/formal
 jobs=${FORMAL_JOBS:-2}
-tasks=${FORMAL_TASKS:-"reach_fail reach_tag_wr reach_tag_rd reach_resp_wr reach_resp_rd reach_ack_time fail order tag_wr resp_wr acktime tag_rd resp_rd rorder reach_rorder units reach_order_weak reach_order_strong"}
+tasks=${FORMAL_TASKS:-"reach_fail reach_tag_wr reach_tag_rd reach_resp_wr reach_resp_rd reach_ack_time fail order tag_wr resp_wr acktime tag_rd resp_rd rorder reach_rorder reach_rorder_own units reach_order_weak reach_order_strong"}
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
