@@ -25,6 +25,17 @@ export out
 echo "formal: rewriting unit assertions"
 python3 formal/unit_asserts.py rtl/clb.f "$out/unit_rtl" || exit 1
 
+# Property that each reachability task stands for
+reach_prop() {
+  case "$1" in
+    reach_order_*) echo order ;;
+    reach_rorder*) echo rorder ;;
+    reach_ack_time) echo acktime ;;
+    *) echo "${1#reach_}" ;;
+  esac
+}
+export -f reach_prop
+
 # Run one task and record its outcome and time. A property passes when the bounded check
 # finds no violation. A reachability task passes when it finds its witness, and the step is kept.
 run_task() {
@@ -38,7 +49,15 @@ run_task() {
   result=FAIL
   detail=$(grep -h "asserted in frame" "$out/$task/engine_0/logfile.txt" 2>/dev/null | sed -E 's/.*in frame ([0-9]+).*/step \1/')
   case "$task" in
-    reach_*) [ "$status" = "FAIL" ] && [ -n "$detail" ] && result=PASS ;;
+    reach_*)
+      # The witness must lie within the depth of its property, or that check is vacuous there
+      local prop depth step
+      prop=$(reach_prop "$task")
+      depth=$(sed -n "s/^$prop: depth //p" formal/clb_formal.sby)
+      step=${detail#step }
+      [ "$status" = "FAIL" ] && [ -n "$detail" ] && [ -n "$depth" ] && [ "$step" -le "$depth" ] && result=PASS
+      detail="$detail, $prop depth $depth"
+      ;;
     *) [ "$status" = "PASS" ] && result=PASS ;;
   esac
   echo "RESULT $task $result $(( $(date +%s) - start ))s ${status}${detail:+ at $detail}"
@@ -49,7 +68,7 @@ results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _
 
 # Summarize and fail on anything but a pass
 echo "formal: summary"
-printf '%-20s %-7s %-7s %s\n' task result time engine
+printf '%-20s %-7s %-7s %s\n' task result time outcome
 status=0
 while read -r tag task result time detail; do
   printf '%-20s %-7s %-7s %s\n' "$task" "$result" "$time" "$detail"
