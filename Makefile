@@ -10,7 +10,7 @@ SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
 SLANG_LINT := slang --top clb_top -f rtl/clb.f
 
-.PHONY: all lint test test-unit elab coverage mutants synth pnr eq gls model clean
+.PHONY: all lint test test-unit elab coverage formal mutants synth pnr eq gls model clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ mutants:
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
 	dv/coverage/run.sh $(BUILD_DIR)/coverage
+
+# Prove the top-level properties and the unit assertions at the formal size
+formal:
+	formal/run.sh
 
 # Synthesize the large build and time it at the slow corner
 synth:

@@ -6,3 +6,4 @@ dv/tb/clb_home.sv
 dv/tb/clb_wr_occupancy.sv
 dv/tb/clb_cover.sv
 dv/tb/clb_tb.sv
+dv/sva/clb_top_sva.sv
