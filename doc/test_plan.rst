@@ -138,19 +138,18 @@ Measured by ``make coverage`` on both builds, all listed tests merged per build:
 ============== ===================== ===================== ============
 Build          Lines                 Branches              Cover points
 ============== ===================== ===================== ============
-Large          1374 of 1384 (99.3%)  812 of 831 (97.7%)    41 of 41
-Small          1374 of 1384 (99.3%)  812 of 831 (97.7%)    41 of 41
+Large          1487 of 1496 (99.4%)  906 of 926 (97.8%)    41 of 41
+Small          1487 of 1496 (99.4%)  904 of 926 (97.6%)    41 of 41
 ============== ===================== ===================== ============
 
 No code is excluded. The points that are never hit, in both builds, are these:
 
 - ``clb_check_commit``: the default item of the commit state case, which the state register, with
   its four named states, never selects.
-- ``clb_wr_trk``: the default item of the case on the response kind. The link routes only
-  WriteGrant, Comp and Retry to the write tracker.
-- ``clb_rd_trk``: the function ``above``, which nothing calls, and the branch that spreads two read
-  Retries of one cycle over both retry banks. No test has made the home send two read Retries in one
-  cycle (``cov_read_retry_pairs`` tries).
+- ``clb_rd_receive``: the branch that spreads two read Retries of one cycle over both retry queues.
+  No test has made the home send two read Retries in one cycle (``cov_read_retry_pairs`` tries).
+- ``clb_rd_trk``: the cycle in which the check of a pending read is due while a commit stops reads,
+  so the check is held. No test has ended a pending read in that window.
 - ``clb_check_regs``: FAULT_STATUS.COUNT saturating at 0xFFFF, which takes 65,536 failing lines.
 - ``clb_fifo``: the taken branch of the pointer wrap in ``ptr_inc``. The pointers do wrap, because
   the function body runs more often than its else branch, but Verilator does not count an ``if``
