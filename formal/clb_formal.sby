@@ -36,26 +36,27 @@ reach: depth 30
 abc bmc3
 
 [script]
-order: read_slang -D CLB_PROP_ORDER clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-fail: read_slang -D CLB_PROP_FAIL clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-resp_wr: read_slang -D CLB_PROP_RESP clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-resp_rd: read_slang -D CLB_PROP_RESP clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-rorder: read_slang -D CLB_PROP_RORDER clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-tag_wr: read_slang -D CLB_PROP_TAG clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-tag_rd: read_slang -D CLB_PROP_TAG clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-acktime: read_slang -D CLB_PROP_ACK_TIME clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0 -G BOUNDED=1
-reach_order_weak: read_slang -D CLB_REACH=reach_order_weak clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-reach_order_strong: read_slang -D CLB_REACH=reach_order_strong clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-reach_fail: read_slang -D CLB_REACH=reach_fail clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-reach_resp_wr: read_slang -D CLB_REACH=reach_resp_wr clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-reach_resp_rd: read_slang -D CLB_REACH=reach_resp_rd clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-reach_rorder: read_slang -D CLB_REACH=reach_rorder clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-reach_rorder_own: read_slang -D CLB_REACH=reach_rorder_own clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-reach_tag_wr: read_slang -D CLB_REACH=reach_tag_wr clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0
-reach_tag_rd: read_slang -D CLB_REACH=reach_tag_rd clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G WRITES=0
-reach_ack_time: read_slang -D CLB_REACH=reach_ack_time clb_pkg.sv clb_link_pkg.sv clb_fifo.sv clb_ram_1p.sv clb_split.sv clb_axi_req.sv clb_axi_wdat.sv clb_axi_resp.sv clb_axi_in.sv clb_check_match.sv clb_check_regs.sv clb_check_commit.sv clb_check.sv clb_hazard.sv clb_rd_rob.sv clb_rd_trk.sv clb_wr_age.sv clb_wr_rr.sv clb_wr_ack.sv clb_wr_trk.sv clb_link_lcrd.sv clb_link_return.sv clb_link_rsp.sv clb_link.sv clb_top.sv clb_formal_env.sv clb_formal_mon.sv clb_formal_top.sv --top clb_formal_top -G READS=0 -G BOUNDED=1
+order: read_slang -D CLB_PROP_ORDER -F clb_formal.f --top clb_formal_top -G READS=0
+fail: read_slang -D CLB_PROP_FAIL -F clb_formal.f --top clb_formal_top -G READS=0
+resp_wr: read_slang -D CLB_PROP_RESP -F clb_formal.f --top clb_formal_top -G READS=0
+resp_rd: read_slang -D CLB_PROP_RESP -F clb_formal.f --top clb_formal_top -G WRITES=0
+rorder: read_slang -D CLB_PROP_RORDER -D CLB_RAM_KEEP_W=4 -F clb_formal.f --top clb_formal_top -G WRITES=0 -G DATA_TAGS=1
+tag_wr: read_slang -D CLB_PROP_TAG -F clb_formal.f --top clb_formal_top -G READS=0
+tag_rd: read_slang -D CLB_PROP_TAG -F clb_formal.f --top clb_formal_top -G WRITES=0
+acktime: read_slang -D CLB_PROP_ACK_TIME -F clb_formal.f --top clb_formal_top -G READS=0 -G BOUNDED=1
+reach_order_weak: read_slang -D CLB_REACH=reach_order_weak -F clb_formal.f --top clb_formal_top -G READS=0
+reach_order_strong: read_slang -D CLB_REACH=reach_order_strong -F clb_formal.f --top clb_formal_top -G READS=0
+reach_fail: read_slang -D CLB_REACH=reach_fail -F clb_formal.f --top clb_formal_top -G READS=0
+reach_resp_wr: read_slang -D CLB_REACH=reach_resp_wr -F clb_formal.f --top clb_formal_top -G READS=0
+reach_resp_rd: read_slang -D CLB_REACH=reach_resp_rd -F clb_formal.f --top clb_formal_top -G WRITES=0
+reach_rorder: read_slang -D CLB_REACH=reach_rorder -F clb_formal.f --top clb_formal_top -G WRITES=0
+reach_rorder_own: read_slang -D CLB_REACH=reach_rorder_own -F clb_formal.f --top clb_formal_top -G WRITES=0
+reach_tag_wr: read_slang -D CLB_REACH=reach_tag_wr -F clb_formal.f --top clb_formal_top -G READS=0
+reach_tag_rd: read_slang -D CLB_REACH=reach_tag_rd -F clb_formal.f --top clb_formal_top -G WRITES=0
+reach_ack_time: read_slang -D CLB_REACH=reach_ack_time -F clb_formal.f --top clb_formal_top -G READS=0 -G BOUNDED=1
 prep -top clb_formal_top
 flatten
+setundef -undriven -anyseq a:anyseq
 cutpoint w:u_dut.u_check.u_regs.active_*
 memory_map
 opt -fast
@@ -67,11 +68,43 @@ select -set drop * @coi %d
 delete @drop
 opt_clean
 
+[file clb_formal.f]
+clb_pkg.sv
+clb_link_pkg.sv
+clb_fifo.sv
+clb_formal_ram.sv
+clb_split.sv
+clb_axi_req.sv
+clb_axi_wdat.sv
+clb_axi_resp.sv
+clb_axi_in.sv
+clb_check_match.sv
+clb_check_regs.sv
+clb_check_commit.sv
+clb_check.sv
+clb_hazard.sv
+clb_rd_rob.sv
+clb_rd_receive.sv
+clb_rd_trk.sv
+clb_wr_age.sv
+clb_wr_rr.sv
+clb_wr_ack.sv
+clb_wr_rsp.sv
+clb_wr_trk.sv
+clb_link_lcrd.sv
+clb_link_return.sv
+clb_link_rsp.sv
+clb_link.sv
+clb_top.sv
+clb_formal_env.sv
+clb_formal_mon.sv
+clb_formal_top.sv
+
 [files]
 ../rtl/clb_pkg.sv
 ../rtl/clb_link_pkg.sv
 ../rtl/clb_fifo.sv
-../rtl/clb_ram_1p.sv
+clb_formal_ram.sv
 ../rtl/clb_split.sv
 ../rtl/clb_axi_req.sv
 ../rtl/clb_axi_wdat.sv
@@ -83,10 +116,12 @@ opt_clean
 ../rtl/clb_check.sv
 ../rtl/clb_hazard.sv
 ../rtl/clb_rd_rob.sv
+../rtl/clb_rd_receive.sv
 ../rtl/clb_rd_trk.sv
 ../rtl/clb_wr_age.sv
 ../rtl/clb_wr_rr.sv
 ../rtl/clb_wr_ack.sv
+../rtl/clb_wr_rsp.sv
 ../rtl/clb_wr_trk.sv
 ../rtl/clb_link_lcrd.sv
 ../rtl/clb_link_return.sv

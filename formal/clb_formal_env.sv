@@ -11,6 +11,8 @@ module clb_formal_env
   parameter int MAX_BEATS = 4,
   parameter int NUM_DBIDS = 8,
   parameter bit BOUNDED = 1'b0,
+  parameter bit DATA_TAGS = 1'b0,
+  parameter bit HOLD_WDATA = 1'b0,
   parameter bit READS = 1'b1,
   parameter bit WRITES = 1'b1,
   localparam int STRB_W = DATA_W / 8,
@@ -135,7 +137,8 @@ module clb_formal_env
     return ok;
   endfunction
 
-  // AW and AR hold their payload until accepted
+  // AW, AR and W hold their payload until accepted. W data may be left free where no check
+  // reads it, because a master that breaks only that rule adds behaviour and removes none.
   logic aw_wait_r;
   logic ar_wait_r;
   logic w_wait_r;
@@ -175,7 +178,8 @@ module clb_formal_env
     end
     if (w_wait_r) begin
       assume (i_wvalid);
-      assume ({i_wdata, i_wstrb, i_wlast} == w_payload_r);
+      assume ({i_wstrb, i_wlast} == w_payload_r[STRB_W:0]);
+      if (HOLD_WDATA) assume (i_wdata == w_payload_r[DATA_W+STRB_W:STRB_W+1]);
     end
     if (!READS) assume (!i_arvalid);
     if (!WRITES) assume (!i_awvalid);
@@ -452,9 +456,12 @@ module clb_formal_env
       assume (i_rxdat.beat == rd_beat_r);
       assume (i_rxdat.last == (32'(rd_beat_r) == BEATS_PER_LINE - 1));
 
-      // Memory holds the line address and beat in the low bits of every beat
-      assume (i_rxdat_data[LINE_ADDR_W-1:0] == rd_line_r[dat_idx]);
-      assume (i_rxdat_data[LINE_ADDR_W+BEAT_NUM_W-1:LINE_ADDR_W] == i_rxdat.beat);
+      // Tag each beat with its line and beat number where read data is checked. Bursts stay in
+      // the lowest lines, so the line select bits name the line.
+      if (DATA_TAGS) begin
+        assume (i_rxdat_data[LINE_SEL_W-1:0] == rd_line_r[dat_idx][LINE_SEL_W-1:0]);
+        assume (i_rxdat_data[LINE_SEL_W+BEAT_NUM_W-1:LINE_SEL_W] == i_rxdat.beat);
+      end
     end
   end
 

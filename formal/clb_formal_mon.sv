@@ -15,6 +15,7 @@ module clb_formal_mon
   localparam int WR_IDX_W = $clog2(NUM_WR),
   localparam int FULL_SIZE = $clog2(DATA_W / 8),
   localparam int LIMIT_W = LINE_ADDR_W + 1,
+  localparam int LINE_SEL_W = 2,
   localparam int OUT_W = 4,
   localparam int WAIT_W = 6
 ) (
@@ -337,8 +338,8 @@ module clb_formal_mon
       if (rtrack_r_own) begin
         assert (o_rlast == (rtrack_beat_r == rtrack_len_r));
         if (o_rresp == RESP_OKAY) begin
-          assert (o_rdata[LINE_ADDR_W-1:0] == rtrack_addr_r[ADDR_W-1:LINE_OFS_W]);
-          assert (o_rdata[LINE_ADDR_W+BEAT_NUM_W-1:LINE_ADDR_W] == rtrack_addr_r[LINE_OFS_W-1:LINE_OFS_W-BEAT_NUM_W]);
+          assert (o_rdata[LINE_SEL_W-1:0] == rtrack_addr_r[LINE_OFS_W+LINE_SEL_W-1:LINE_OFS_W]);
+          assert (o_rdata[LINE_SEL_W+BEAT_NUM_W-1:LINE_SEL_W] == BEAT_NUM_W'(rtrack_addr_r[LINE_OFS_W-1:FULL_SIZE]));
         end
       end
       cover (rtrack_r_own && o_rlast && (rtrack_len_r != '0) && (o_rresp == RESP_OKAY));

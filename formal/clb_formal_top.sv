@@ -11,6 +11,8 @@ module clb_formal_top
   parameter int NUM_IDS = 2,
   parameter int ACK_BOUND = 8,
   parameter bit BOUNDED = 1'b0,
+  parameter bit DATA_TAGS = 1'b0,
+  parameter bit HOLD_WDATA = 1'b0,
   parameter bit READS = 1'b1,
   parameter bit WRITES = 1'b1,
   localparam int STRB_W = DATA_W / 8,
@@ -86,6 +88,12 @@ module clb_formal_top
   logic [RSP_LANES-1:0]    o_rxrsp_lcrd;
   logic                    o_rxdat_lcrd;
 
+  // Channels of the class under test
+  logic                    awvalid;
+  logic                    wvalid;
+  logic                    arvalid;
+  logic                    rxdat_valid;
+
   // Home state
   logic [NUM_WR-1:0][2:0]        wr_state;
   logic [NUM_WR-1:0][DBID_W-1:0] wr_dbid;
@@ -93,6 +101,12 @@ module clb_formal_top
   logic [NUM_WR-1:0]             ack_event;
   logic [NUM_IDS-1:0][OUT_W-1:0] ar_out;
   logic [LCRD_W-1:0]             txrsp_credits;
+
+  // Tie off the unused class so that its state drops out of the model
+  assign awvalid     = WRITES && i_awvalid;
+  assign wvalid      = WRITES && i_wvalid;
+  assign arvalid     = READS && i_arvalid;
+  assign rxdat_valid = READS && i_rxdat_valid;
 
   clb_top #(
     .DATA_W     (DATA_W),
@@ -102,7 +116,7 @@ module clb_formal_top
   ) u_dut (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_awvalid    (i_awvalid),
+    .i_awvalid    (awvalid),
     .o_awready    (o_awready),
     .i_awid       (i_awid),
     .i_awaddr     (i_awaddr),
@@ -111,7 +125,7 @@ module clb_formal_top
     .i_awburst    (i_awburst),
     .i_awprot     (i_awprot),
     .i_awuser     (i_awuser),
-    .i_wvalid     (i_wvalid),
+    .i_wvalid     (wvalid),
     .o_wready     (o_wready),
     .i_wdata      (i_wdata),
     .i_wstrb      (i_wstrb),
@@ -120,7 +134,7 @@ module clb_formal_top
     .i_bready     (i_bready),
     .o_bid        (o_bid),
     .o_bresp      (o_bresp),
-    .i_arvalid    (i_arvalid),
+    .i_arvalid    (arvalid),
     .o_arready    (o_arready),
     .i_arid       (i_arid),
     .i_araddr     (i_araddr),
@@ -160,7 +174,7 @@ module clb_formal_top
     .i_rxrsp_valid(i_rxrsp_valid),
     .i_rxrsp      (i_rxrsp),
     .o_rxrsp_lcrd (o_rxrsp_lcrd),
-    .i_rxdat_valid(i_rxdat_valid),
+    .i_rxdat_valid(rxdat_valid),
     .i_rxdat      (i_rxdat),
     .i_rxdat_data (i_rxdat_data),
     .o_rxdat_lcrd (o_rxdat_lcrd)
@@ -171,13 +185,15 @@ module clb_formal_top
     .NUM_RD (NUM_RD),
     .NUM_WR (NUM_WR),
     .NUM_IDS(NUM_IDS),
-    .BOUNDED(BOUNDED),
-    .READS  (READS),
-    .WRITES (WRITES)
+    .BOUNDED   (BOUNDED),
+    .DATA_TAGS (DATA_TAGS),
+    .HOLD_WDATA(HOLD_WDATA),
+    .READS     (READS),
+    .WRITES    (WRITES)
   ) u_env (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_awvalid      (i_awvalid),
+    .i_awvalid      (awvalid),
     .o_awready      (o_awready),
     .i_awid         (i_awid),
     .i_awaddr       (i_awaddr),
@@ -186,7 +202,7 @@ module clb_formal_top
     .i_awburst      (i_awburst),
     .i_awprot       (i_awprot),
     .i_awuser       (i_awuser),
-    .i_wvalid       (i_wvalid),
+    .i_wvalid       (wvalid),
     .o_wready       (o_wready),
     .i_wdata        (i_wdata),
     .i_wstrb        (i_wstrb),
@@ -194,7 +210,7 @@ module clb_formal_top
     .o_bvalid       (o_bvalid),
     .i_bready       (i_bready),
     .o_bid          (o_bid),
-    .i_arvalid      (i_arvalid),
+    .i_arvalid      (arvalid),
     .o_arready      (o_arready),
     .i_arid         (i_arid),
     .i_araddr       (i_araddr),
@@ -227,7 +243,7 @@ module clb_formal_top
     .i_rxrsp_valid  (i_rxrsp_valid),
     .i_rxrsp        (i_rxrsp),
     .o_rxrsp_lcrd   (o_rxrsp_lcrd),
-    .i_rxdat_valid  (i_rxdat_valid),
+    .i_rxdat_valid  (rxdat_valid),
     .i_rxdat        (i_rxdat),
     .i_rxdat_data   (i_rxdat_data),
     .o_rxdat_lcrd   (o_rxdat_lcrd),
@@ -274,13 +290,13 @@ module clb_formal_top
     .i_rst_n        (i_rst_n),
     .i_pick_wr      (i_pick_wr),
     .i_pick_ar      (i_pick_ar),
-    .i_awvalid      (i_awvalid),
+    .i_awvalid      (awvalid),
     .o_awready      (o_awready),
     .i_awid         (i_awid),
     .o_bvalid       (o_bvalid),
     .i_bready       (i_bready),
     .o_bid          (o_bid),
-    .i_arvalid      (i_arvalid),
+    .i_arvalid      (arvalid),
     .o_arready      (o_arready),
     .i_arid         (i_arid),
     .i_araddr       (i_araddr),
