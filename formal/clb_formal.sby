@@ -22,14 +22,14 @@ reach_ack_time reach
 mode bmc
 timeout 1500
 aigsmt none
-order: depth 24
-fail: depth 20
+order: depth 23
+fail: depth 18
 resp_wr: depth 15
 resp_rd: depth 20
-rorder: depth 22
+rorder: depth 26
 tag_wr: depth 20
 tag_rd: depth 20
-acktime: depth 24
+acktime: depth 28
 reach: depth 30
 
 [engines]

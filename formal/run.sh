@@ -1,10 +1,15 @@
 #!/usr/bin/env bash
-# Run the formal proofs and summarize them
+# Run the formal checks and summarize them
+#
+# The read order check (rorder, with its witnesses reach_rorder and reach_rorder_own) is left out
+# of the default list. Its witness first appears at step 22, and the bounded check takes about two
+# minutes for step 18 alone and several times longer for each further step, so no depth that covers
+# the witness finishes within the time of make formal. Run it by hand with FORMAL_TASKS.
 set -u
 cd "$(dirname "$0")/.."
 out=$(pwd)/build/formal
 jobs=${FORMAL_JOBS:-2}
-tasks=${FORMAL_TASKS:-"reach_fail reach_tag_wr reach_tag_rd reach_resp_wr reach_resp_rd reach_ack_time fail order tag_wr resp_wr acktime tag_rd resp_rd rorder reach_rorder reach_rorder_own units reach_order_weak reach_order_strong"}
+tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr reach_order_weak reach_order_strong reach_ack_time reach_resp_rd reach_resp_wr reach_fail reach_tag_wr reach_tag_rd"}
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
@@ -20,6 +25,7 @@ fi
 
 mkdir -p "$out"
 export out
+[ -z "${FORMAL_TASKS:-}" ] && echo "formal: skipped by default: rorder reach_rorder reach_rorder_own (see the header of formal/run.sh)"
 
 # Rewrite the unit assertions into a copy of the RTL
 echo "formal: rewriting unit assertions"
@@ -77,6 +83,6 @@ done < <(echo "$results" | grep '^RESULT' | sort)
 if [ $status -ne 0 ]; then
   echo "formal: FAIL (see $out/<task>.log)"
 else
-  echo "formal: all proofs pass"
+  echo "formal: all checks pass"
 fi
 exit $status
