@@ -70,7 +70,7 @@ run_task() {
 }
 export -f run_task
 
-results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {} | tee /dev/stderr)
+results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {} | tee -a /dev/stderr)
 
 # Summarize and fail on anything but a pass
 echo "formal: summary"
