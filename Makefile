@@ -57,7 +57,7 @@ coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
 	dv/coverage/run.sh $(BUILD_DIR)/coverage
 
-# Prove the top-level properties and the unit assertions at the formal size
+# Run bounded checks of the top-level properties and the unit assertions at the formal size
 formal:
 	formal/run.sh
 

@@ -96,8 +96,11 @@ slack moves by tens of picoseconds from one RTL change to the next. No layout ha
 
 - The small build's write latency at zero load is exactly the 6-cycle limit, because its four W beats
   arrive over four cycles.
-- Line and branch coverage, the formal proofs and the layout (`make pnr`, equivalence of the routed
-  netlist, gate-level simulation) are not built yet.
+- Line and branch coverage and the layout (`make pnr`, equivalence of the routed netlist, gate-level
+  simulation) are not built yet.
+- `make formal` runs bounded checks only. The read order check is left out of it, because no depth
+  that reaches its witness finishes in time. The chain order check stops at 23 steps, and no check
+  yet bounds the time from an accepted burst to its response (see `formal/README.rst`).
 - In strong mode a read held on an older write keeps its read tracker until that write is done. A
   master whose W data depends on a read that reaches the port behind more held reads than there are
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
