@@ -8,7 +8,8 @@
 set -u
 cd "$(dirname "$0")/.."
 out=$(pwd)/build/formal
-jobs=${FORMAL_JOBS:-2}
+cores=$(nproc)
+jobs=${FORMAL_JOBS:-$(( cores < 4 ? cores : 4 ))}
 tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr reach_order_weak reach_order_strong reach_ack_time reach_resp_rd reach_resp_wr reach_fail reach_tag_wr reach_tag_rd"}
 
 # Refuse to run without the tools
