@@ -22,6 +22,8 @@ chain order.
 
 ## Features
 
+This is release 1.0 of the block.
+
 | Feature | Large build | Small build |
 |---|---|---|
 | AXI and link data width | 256 bits | 128 bits |
@@ -33,11 +35,15 @@ chain order.
 - Region check before ownership: secure bit, allowed-master mask, tag direction, snoop attribute.
 - Weak ordering (a chain per AXI ID) or strong ordering (one chain for the port), selected by a
   register and changed only at a commit.
+- In strong mode a read waits for every older write to its line. A read that lies in the range of an
+  older write burst that is not yet split takes a read tracker as a pending read, so it never holds
+  back later reads.
 - Retry and credit-grant handling per request class, with write credits given by allocation age.
 - APB4 register file with shadow region registers, commit, fault record and interrupt.
 
-The interface is specified in [doc/interface.rst](doc/interface.rst), and the design review table is in
-[doc/design_review.rst](doc/design_review.rst). Software sees the registers through
+The interface is specified in [doc/interface.rst](doc/interface.rst), the design review table is in
+[doc/design_review.rst](doc/design_review.rst) and the test plan in
+[doc/test_plan.rst](doc/test_plan.rst). Software sees the registers through
 [include/clb_regs.h](include/clb_regs.h).
 
 ## Layout
@@ -45,10 +51,12 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), and the de
 | Folder | Contents |
 |---|---|
 | rtl/ | the design, with the file list `rtl/clb.f` |
-| dv/ | testbench, reference model and test lists (`dv/tests/cases/`) |
-| doc/ | specification and design review |
+| dv/ | testbench, reference model, SVA checker, coverage flow, gate-level checks and test lists (`dv/tests/cases/`) |
+| formal/ | formal checks of the top level at the formal size |
+| model/ | protocol models of the write chains |
+| doc/ | specification, design review and test plan |
 | include/ | C register header |
-| syn/ | synthesis constraints |
+| syn/ | synthesis constraints and layout settings |
 | tools/ | everything that names the vendor tools (see [tools/README.rst](tools/README.rst)) |
 
 ## Running the checks
@@ -56,18 +64,22 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), and the de
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-`make lint` reads both builds with Verilator (`-Wall`) and slang. `make test` runs the write
-tracker's own testbench and every top-level test listed in `dv/tests/cases/` in the simulator, in both
-builds. `make elab` checks the elaborated design for latches, combinational loops and undriven or
-multiply driven nets. `make mutants` plants each of the 30 deliberate test bugs of
-`dv/mutants/mutants.tsv` in a copy of the RTL and checks that its test fails. `.ci/run` installs what
-these need and runs the same command.
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator (`-Wall`) and slang on both builds |
+| `make test` | the write tracker's own testbench and every top-level test of `dv/tests/cases/` in the simulator, in both builds, with the SVA checker of the top level bound |
+| `make elab` | checks the elaborated design for latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | the same testbench and test lists in Verilator, with line and branch coverage of the RTL and the cover points of the test plan |
+| `make formal` | SymbiYosys checks of the six top-level properties and of the units' own assertions (see [formal/README.rst](formal/README.rst)) |
+| `make mutants` | plants each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` in a copy of the RTL and checks that its test fails |
 
-`make synth` synthesizes the large build at the ASAP7 slow corner, and `make model` runs the protocol
-models. Neither is part of CI. The tools behind each target are listed in `tools/README.rst`.
+`.ci/run` installs what these need and runs the same command. Outside CI, `make synth` synthesizes the
+large build at the ASAP7 slow corner, `make pnr` lays out the reduced build, `make eq` proves the
+routed netlist equal to its RTL, `make gls` runs the gate-level checks, and `make model` runs the
+protocol models. The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -78,30 +90,88 @@ models. Neither is part of CI. The tools behind each target are listed in `tools
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
 | Ordered write bandwidth | 90% of peak | 95.5% to 96.2% (large), 95.5% to 96.0% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
 | Full duplex, large build | none | reads 95.5%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +70.5 ps by the layout estimate, +139.2 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 193,078, of which 41,513 registers | area 37,113.8 um2 | `make synth` |
-
-`make model` runs eight protocol model checks, and all eight give their expected result: the message
-model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
-ordering rule fails. The largest run explores 6.6 million states in about two minutes.
+| Line coverage of the RTL | 90% | 99.4% (large), 99.4% (small) | all listed tests merged per build | `make coverage` |
+| Branch coverage of the RTL | 90% | 97.8% (large), 97.6% (small) | all listed tests merged per build | `make coverage` |
+| Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
+| Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +99.9 ps by the layout estimate, +39.7 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 201,160, of which 42,297 registers | area 38,343.0 um2 | `make synth` |
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
 number of cycles that a write tracker spends in each state (lines beginning with `OCC`). A run of twice
-the length moves each seed's figure by less than half a point.
-The synthesis figures are estimates before placement. Synthesis trades spare time for area, so the
-slack moves by tens of picoseconds from one RTL change to the next. No layout has been run.
+the length moves each seed's figure by less than half a point. The synthesis figures are estimates
+before placement.
+
+### Formal checks
+
+`make formal` runs bounded model checks (ABC `bmc3`) of the six properties on the whole bridge at
+the formal size (DATA_W 128, 4 read and 4 write trackers, 2 IDs, 2 regions), each against an
+environment that keeps the AXI, APB and link rules, with a witness task that must reach the state the
+property is about within its depth. The RAM read data and the AXI and link data are left free, which
+only adds behaviour. [formal/README.rst](formal/README.rst) gives the environment's limits. Each
+property is also a concurrent SVA assertion in `dv/sva/clb_top_sva.sv`, bound to `clb_top` in every
+simulation of `make test` and `make coverage`.
+
+| Property | Mode and depth | Witness step | Result | Target of make |
+|---|---|---|---|---|
+| CompAcks leave in chain order, weak and strong mode | bounded, 23 steps | 21 | pass | `make formal` |
+| A failing write sends no request and no data | bounded, 18 steps | 8 | pass | `make formal` |
+| At most one response per accepted burst, none without one | bounded, 15 (writes) and 20 (reads) | 10, 13 | pass | `make formal` |
+| Each ID's read data returns in order | bounded, not reached | 22 | not run, see known issues | |
+| Every request carries the tag that was checked for its line | bounded, 20 steps each class | 8 | pass | `make formal` |
+| A write whose elders are acknowledged is acknowledged within 8 cycles | bounded, 28 steps | 21 | pass | `make formal` |
+| The units' own assertions | bounded, 10 steps | | pass | `make formal` |
+
+The whole list took 13 min 25 s with two tasks at a time on a shared machine.
+
+### Layout, equivalence and gate level
+
+The full-size design is synthesized and timed by `make synth`. It has about 200,000 cells, so
+`make pnr` lays out a reduced build from the same `syn/config.mk` and `syn/constraints.sdc`
+(`CLB_SIZE=reduced`): DATA_W=256, NUM_RD=18, NUM_WR=8, NUM_REGIONS=2. That is the smallest size that
+keeps the 256-bit data path and maps both buffers to fakeram7_64x256 macros (seven macros, placed with
+their halo). The reset is timed from the clock tree on.
+
+| Figure | Required | Measured | Target of make |
+|---|---|---|---|
+| Cells after layout | none | 72,182 standard cells, 7 RAM macros (56,860 after synthesis) | `make pnr` |
+| Area and utilization | none | 9,612.2 um2 of cells, 10,892.7 um2 of macros, 43.1% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 74,240 of 74,240, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +302.5 ps and +751.3 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +63.1 ps and +8.3 ps, no negative slack | `make pnr` |
+| Routed netlist against its RTL | equivalent | equivalent (exit 0), macros compared at their pins | `make eq` |
+| Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
+| Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
+| Control outputs after reset, from X | all known | all known from the third clock edge of reset | `make gls` |
+
+`make model` runs eight protocol model checks, and all eight give their expected result: the message
+model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
+ordering rule fails. The cycle model covers the write tracker pipeline only, so the read hazard and
+pending reads are not in it.
 
 ## Known issues
 
-- The small build's write latency at zero load is exactly the 6-cycle limit, because its four W beats
-  arrive over four cycles.
-- Line and branch coverage and the layout (`make pnr`, equivalence of the routed netlist, gate-level
-  simulation) are not built yet.
-- `make formal` runs bounded checks only. The read order check is left out of it, because no depth
-  that reaches its witness finishes in time. The chain order check stops at 23 steps, and no check
-  yet bounds the time from an accepted burst to its response (see `formal/README.rst`).
 - In strong mode a read held on an older write keeps its read tracker until that write is done. A
   master whose W data depends on a read that reaches the port behind more held reads than there are
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
-  states this as a rule for the masters.
+  states this as a rule for the masters, and `test_pend_held_reads_one_free` runs the largest legal
+  case.
+- The reduced layout has 56,860 cells after synthesis, above the 40,000 cells at which a block is laid
+  out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
+  unit-by-unit layout was run.
+- The equivalence check lets an x of the RTL take any value in the netlist (`golden_x: dont_care`),
+  because the reference of the reduced build holds an x constant whose source was not traced. The
+  strict setting gave no answer within 16 minutes.
+- Failing write lines are finished ahead of every CompAck in the acknowledge engine, so a stream of
+  failing writes can delay the CompAcks of other chains (11 cycles after its Comp was seen in
+  `test_random`). No limit of the specification is broken.
+- `rtl/clb_rd_trk.sv` (828 lines) and `rtl/clb_wr_trk.sv` (637 lines) are longer than the 600 lines
+  after which a file is usually split, though about a third of each is declarations and assertions.
+- No test reaches a saturated fault count (65,536 failing lines), two read Retries in one cycle, or a
+  pending read whose check falls due while a commit stops reads, so that RTL is not covered.
+- `make formal` gives bounded results only, and no unbounded proof finished (abc pdr and k-induction
+  were tried on the tag check). The read order check is not in `make formal`: its witness lies at step
+  22, and no depth past step 19 finished in 25 minutes. The check that every accepted burst gets its
+  response within a bound is not written. Both properties are checked in every simulation by the SVA
+  checker. The formal run takes about 13 minutes on two cores, over the 10 minutes it aims at.
