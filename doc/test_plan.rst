@@ -138,8 +138,8 @@ Measured by ``make coverage`` on both builds, all listed tests merged per build:
 ============== ===================== ===================== ============
 Build          Lines                 Branches              Cover points
 ============== ===================== ===================== ============
-Large          1487 of 1496 (99.4%)  906 of 926 (97.8%)    41 of 41
-Small          1487 of 1496 (99.4%)  904 of 926 (97.6%)    41 of 41
+Large          1487 of 1494 (99.5%)  906 of 926 (97.8%)    41 of 41
+Small          1487 of 1494 (99.5%)  904 of 926 (97.6%)    41 of 41
 ============== ===================== ===================== ============
 
 No code is excluded. The points that are never hit, in both builds, are these:

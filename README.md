@@ -90,7 +90,7 @@ protocol models. The tools behind each target are listed in `tools/README.rst`.
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
 | Ordered write bandwidth | 90% of peak | 95.5% to 96.2% (large), 95.5% to 96.0% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
 | Full duplex, large build | none | reads 95.5%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
-| Line coverage of the RTL | 90% | 99.4% (large), 99.4% (small) | all listed tests merged per build | `make coverage` |
+| Line coverage of the RTL | 90% | 99.5% (large), 99.5% (small) | all listed tests merged per build | `make coverage` |
 | Branch coverage of the RTL | 90% | 97.8% (large), 97.6% (small) | all listed tests merged per build | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
@@ -123,7 +123,7 @@ simulation of `make test` and `make coverage`.
 | A write whose elders are acknowledged is acknowledged within 8 cycles | bounded, 28 steps | 21 | pass | `make formal` |
 | The units' own assertions | bounded, 10 steps | | pass | `make formal` |
 
-The whole list took 13 min 25 s with two tasks at a time on a shared machine.
+The whole list took 7 min 35 s with four tasks at a time on an 8-core machine, and 13 min 25 s with two tasks on a loaded one.
 
 ### Layout, equivalence and gate level
 
