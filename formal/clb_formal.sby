@@ -85,11 +85,15 @@ clb_check.sv
 clb_hazard.sv
 clb_rd_rob.sv
 clb_rd_receive.sv
+clb_rd_free.sv
+clb_rd_pend.sv
+clb_rd_order.sv
 clb_rd_trk.sv
 clb_wr_age.sv
 clb_wr_rr.sv
 clb_wr_ack.sv
 clb_wr_rsp.sv
+clb_wr_req.sv
 clb_wr_trk.sv
 clb_link_lcrd.sv
 clb_link_return.sv
@@ -117,11 +121,15 @@ clb_formal_ram.sv
 ../rtl/clb_hazard.sv
 ../rtl/clb_rd_rob.sv
 ../rtl/clb_rd_receive.sv
+../rtl/clb_rd_free.sv
+../rtl/clb_rd_pend.sv
+../rtl/clb_rd_order.sv
 ../rtl/clb_rd_trk.sv
 ../rtl/clb_wr_age.sv
 ../rtl/clb_wr_rr.sv
 ../rtl/clb_wr_ack.sv
 ../rtl/clb_wr_rsp.sv
+../rtl/clb_wr_req.sv
 ../rtl/clb_wr_trk.sv
 ../rtl/clb_link_lcrd.sv
 ../rtl/clb_link_return.sv

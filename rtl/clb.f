@@ -14,11 +14,15 @@ rtl/clb_check.sv
 rtl/clb_hazard.sv
 rtl/clb_rd_rob.sv
 rtl/clb_rd_receive.sv
+rtl/clb_rd_free.sv
+rtl/clb_rd_pend.sv
+rtl/clb_rd_order.sv
 rtl/clb_rd_trk.sv
 rtl/clb_wr_age.sv
 rtl/clb_wr_rr.sv
 rtl/clb_wr_ack.sv
 rtl/clb_wr_rsp.sv
+rtl/clb_wr_req.sv
 rtl/clb_wr_trk.sv
 rtl/clb_link_lcrd.sv
 rtl/clb_link_return.sv

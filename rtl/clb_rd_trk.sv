@@ -94,19 +94,12 @@ module clb_rd_trk
   rd_vec_t               rx_done_r;
   rd_vec_t               complete_r;
   rd_vec_t               err_r;
-  rd_vec_t               head_r;
-  rd_vec_t               tail_r;
-  rd_vec_t               pend_r;
-  rd_vec_t               chk_due_r;
 
   // Tracker payload
   logic [LINE_ADDR_W-1:0] line_r [NUM_RD];
   logic [TAG_W-1:0]       tag_r [NUM_RD];
   logic [MASTER_W-1:0]    master_r [NUM_RD];
-  logic [ID_W-1:0]        id_r [NUM_RD];
   logic [WR_IDX_W-1:0]    hold_idx_r [NUM_RD];
-  logic [RD_IDX_W-1:0]    next_r [NUM_RD];
-  logic [AW_SEQ_W-1:0]    exit_seq_r [NUM_RD];
   rd_vec_t                non_secure_r;
   rd_vec_t                snoop_r;
 
@@ -120,62 +113,22 @@ module clb_rd_trk
   rd_vec_t               rx_done_vec;
   rd_vec_t               written_vec;
   rd_vec_t               pick_vec;
-  rd_vec_t               promote_vec;
   rd_vec_t               rfree_vec;
   rd_vec_t               move_vec;
-  rd_vec_t               exit_vec;
-  rd_vec_t               due_take_vec;
-
-  // Free offer
-  logic                  offer_valid_r;
-  logic [RD_IDX_W-1:0]   offer_idx_r;
-  rd_vec_t               offer_vec;
-  rd_vec_t               offer_vec_r;
-  rd_vec_t               offer_first;
-  rd_vec_t               offer_second;
-  rd_vec_t               base_vec;
-  logic [RD_IDX_W-1:0]   base_idx;
-  rd_vec_t               base_avail;
-  logic                  base_valid;
-  rd_vec_t               rfree_below;
-  logic                  rfree_wins;
-  rd_vec_t               req_mask_nxt;
-  rd_vec_t               ret_ready;
-  rd_vec_t               ret_masked;
-
-  // Order lists
-  rd_vec_t               tail_hit;
-  logic                  tail_found;
-  logic [RD_IDX_W-1:0]   tail_idx;
-  logic                  new_head;
+  rd_vec_t               unchecked;
 
   // Strong-mode hold release
   logic                  done_any;
   logic [WR_IDX_W-1:0]   done_idx;
 
-  // Write allocation of the last cycle, compared against pending reads
-  logic                  move_valid_r;
-  logic [WR_IDX_W-1:0]   move_idx_r;
-  logic [LINE_ADDR_W-1:0] move_line_r;
-
-  // Pending read check offer
-  logic                  due_load;
-  rd_vec_t               due_pick;
-  logic [LINE_ADDR_W-1:0] due_line;
-  logic [MASTER_W-1:0]   due_master;
-  logic [TAG_W-1:0]      due_tag;
-  logic                  due_nonsecure;
-  logic                  pend_chk_valid_r;
-  logic [RD_IDX_W-1:0]   pend_chk_idx_r;
-  logic [LINE_ADDR_W-1:0] pend_chk_line_r;
-  logic [MASTER_W-1:0]   pend_chk_master_r;
-  logic [TAG_W-1:0]      pend_chk_tag_r;
-  logic                  pend_chk_nonsecure_r;
-  logic                  pend_chk_fire;
+  // Hold moved by a write allocation
+  logic                  move_valid;
+  logic [WR_IDX_W-1:0]   move_idx;
 
   // Request pick
   rd_vec_t               req_elig;
   rd_vec_t               req_mask_r;
+  rd_vec_t               req_mask_nxt;
   rd_vec_t               req_low;
   rd_vec_t               req_high;
   rd_vec_t               req_pick;
@@ -199,14 +152,9 @@ module clb_rd_trk
   logic                  written_err;
 
   // Return pick
-  rd_vec_t               ret_mask_r;
-  rd_vec_t               ret_low;
-  rd_vec_t               ret_high;
   logic                  ret_space;
   logic                  ret_any;
   logic [RD_IDX_W-1:0]   ret_idx;
-  logic [RD_IDX_W-1:0]   ret_next;
-  logic                  ret_is_tail;
   logic                  ret_fail;
   logic                  ret_err;
 
@@ -262,46 +210,18 @@ module clb_rd_trk
   assign alloc_vec = decode(i_alloc_rd, i_alloc_rd_idx);
   assign rfree_vec = decode(i_rfree_valid, i_rfree_idx);
 
-  // Offer the lowest free tracker other than the one taken this cycle
-  assign offer_first  = lowest(~busy_r);
-  assign offer_second = lowest(~busy_r & ~offer_vec_r);
-  assign base_vec     = i_alloc_rd ? offer_second : offer_first;
-  assign base_avail   = i_alloc_rd ? (~busy_r & ~offer_vec_r) : ~busy_r;
-  assign base_valid   = (base_avail != '0);
-  assign base_idx     = i_alloc_rd ? encode(offer_second) : encode(offer_first);
-  assign rfree_below  = ~(~rd_vec_t'(0) << i_rfree_idx);
-  assign rfree_wins   = i_rfree_valid && (32'(i_rfree_idx) < NUM_RD) &&
-                        !(i_alloc_rd && (i_rfree_idx == offer_idx_r)) &&
-                        ((base_avail & rfree_below) == '0);
-  assign offer_vec    = rfree_wins ? rfree_vec : base_vec;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offer_valid_r <= 1'b0;
-      offer_idx_r   <= '0;
-      offer_vec_r   <= rd_vec_t'(1);
-    end else begin
-      offer_valid_r <= rfree_wins || base_valid;
-      offer_idx_r   <= rfree_wins ? i_rfree_idx : base_idx;
-      offer_vec_r   <= offer_vec;
-    end
-  end
-
-  assign o_free_valid = offer_valid_r && i_rst_n;
-  assign o_free_idx   = offer_idx_r;
-
-  // Find the tail of the ID list that the new line joins
-  always_comb begin
-    for (int i = 0; i < NUM_RD; i++) begin
-      tail_hit[i] = tail_r[i] && (id_r[i] == i_alloc_desc.id);
-    end
-  end
-
-  assign tail_found = (tail_hit != '0);
-  assign tail_idx   = encode(tail_hit);
-
-  // A tail picked in the cycle of the append leaves the new line at the head
-  assign new_head = !tail_found || (ret_any && (ret_idx == tail_idx));
+  clb_rd_free #(
+    .NUM_RD(NUM_RD)
+  ) u_free (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_busy       (busy_r),
+    .i_alloc      (i_alloc_rd),
+    .i_rfree_valid(i_rfree_valid),
+    .i_rfree_idx  (i_rfree_idx),
+    .o_free_valid (o_free_valid),
+    .o_free_idx   (o_free_idx)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Check results and holds
@@ -328,86 +248,41 @@ module clb_rd_trk
   // ---------------------------------------------------------------------------------------------
   // Pending reads
 
-  // Register each write allocation before the compare against every read tracker. A read that
-  // turns pending in the next cycle finds that write in its own CAM lookup instead.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      move_valid_r <= 1'b0;
-    end else begin
-      move_valid_r <= i_alloc_wr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_wr) begin
-      move_idx_r  <= i_alloc_wr_idx;
-      move_line_r <= i_alloc_desc.line;
-    end
-  end
-
-  // Writes come from the oldest AW still being split, so a read that is still pending is younger
-  // than the write compared here. The last match is therefore the youngest older write.
-  always_comb begin
-    for (int i = 0; i < NUM_RD; i++) begin
-      move_vec[i] = move_valid_r && pend_r[i] && (line_r[i] == move_line_r);
-    end
-  end
-
-  // Leave the pending state once every older AW that covers the line is fully split
-  always_comb begin
-    for (int i = 0; i < NUM_RD; i++) begin
-      exit_vec[i] = pend_r[i] && !seq_older(i_split_seq, exit_seq_r[i]);
-    end
-  end
-
-  assign o_pend_any = (pend_r != '0);
-
-  // Offer one check at a time, held while reads are stopped
-  assign pend_chk_fire = pend_chk_valid_r && !i_stop_rd;
-  assign due_load      = !pend_chk_valid_r || pend_chk_fire;
-  assign due_pick      = lowest(chk_due_r);
-  assign due_take_vec  = due_load ? due_pick : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_chk_valid_r <= 1'b0;
-    end else if (due_load) begin
-      pend_chk_valid_r <= (chk_due_r != '0);
-    end
-  end
-
-  // Mux the picked tracker's fields by the one-hot pick
-  always_comb begin
-    due_line      = '0;
-    due_master    = '0;
-    due_tag       = '0;
-    due_nonsecure = 1'b0;
-    for (int i = 0; i < NUM_RD; i++) begin
-      if (due_pick[i]) begin
-        due_line      = due_line | line_r[i];
-        due_master    = due_master | master_r[i];
-        due_tag       = due_tag | tag_r[i];
-        due_nonsecure = due_nonsecure | non_secure_r[i];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (due_load) begin
-      pend_chk_idx_r       <= encode(due_pick);
-      pend_chk_line_r      <= due_line;
-      pend_chk_master_r    <= due_master;
-      pend_chk_tag_r       <= due_tag;
-      pend_chk_nonsecure_r <= due_nonsecure;
-    end
-  end
-
-  assign o_pend_chk_valid     = pend_chk_fire && i_rst_n;
-  assign o_pend_chk_idx       = pend_chk_idx_r;
-  assign o_pend_chk_line      = pend_chk_line_r;
-  assign o_pend_chk_master    = pend_chk_master_r;
-  assign o_pend_chk_tag       = pend_chk_tag_r;
-  assign o_pend_chk_nonsecure = pend_chk_nonsecure_r;
+  clb_rd_pend #(
+    .NUM_RD(NUM_RD),
+    .NUM_WR(NUM_WR)
+  ) u_pend (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_alloc_rd      (i_alloc_rd),
+    .i_alloc_rd_idx  (i_alloc_rd_idx),
+    .i_alloc_pend    (i_alloc_pend),
+    .i_alloc_exit_seq(i_alloc_exit_seq),
+    .i_free_vec      (rfree_vec),
+    .i_alloc_wr      (i_alloc_wr),
+    .i_alloc_wr_idx  (i_alloc_wr_idx),
+    .i_alloc_line    (i_alloc_desc.line),
+    .i_alloc_aw_seq  (i_alloc_desc.aw_seq),
+    .i_busy          (busy_r),
+    .i_checked       (chk_r),
+    .i_line          (line_r),
+    .i_master        (master_r),
+    .i_tag           (tag_r),
+    .i_non_secure    (non_secure_r),
+    .o_move_vec      (move_vec),
+    .o_move_valid    (move_valid),
+    .o_move_idx      (move_idx),
+    .i_split_seq     (i_split_seq),
+    .i_stop_rd       (i_stop_rd),
+    .o_chk_valid     (o_pend_chk_valid),
+    .o_chk_idx       (o_pend_chk_idx),
+    .o_chk_line      (o_pend_chk_line),
+    .o_chk_master    (o_pend_chk_master),
+    .o_chk_tag       (o_pend_chk_tag),
+    .o_chk_nonsecure (o_pend_chk_nonsecure),
+    .o_unchecked     (unchecked),
+    .o_pend_any      (o_pend_any)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Request pick
@@ -539,41 +414,28 @@ module clb_rd_trk
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Return pick
+  // Order lists and return pick
 
-  assign ret_ready  = head_r & complete_r;
-  assign ret_masked = ret_ready & ret_mask_r;
-  assign ret_low    = lowest(ret_ready);
-  assign ret_high   = lowest(ret_masked);
-  assign pick_vec   = ret_space ? rr_pick(ret_low, ret_high) : '0;
-  assign ret_any    = ret_space && (ret_ready != '0);
-  assign ret_idx  = encode(pick_vec);
-
-  // Move the head to the next line of the list at pick
-  always_comb begin
-    ret_next    = '0;
-    ret_is_tail = 1'b0;
-    ret_fail    = 1'b0;
-    ret_err     = 1'b0;
-    for (int i = 0; i < NUM_RD; i++) begin
-      if (pick_vec[i]) begin
-        ret_next    = ret_next | next_r[i];
-        ret_is_tail = ret_is_tail | tail_r[i];
-        ret_fail    = ret_fail | !pass_r[i];
-        ret_err     = ret_err | err_r[i];
-      end
-    end
-  end
-
-  assign promote_vec = decode(ret_any && !ret_is_tail, ret_next);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ret_mask_r <= '0;
-    end else if (ret_any) begin
-      ret_mask_r <= (ret_masked != '0) ? above_lowest(ret_masked) : above_lowest(ret_ready);
-    end
-  end
+  clb_rd_order #(
+    .NUM_RD(NUM_RD)
+  ) u_order (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_alloc_valid(i_alloc_rd),
+    .i_alloc_idx  (i_alloc_rd_idx),
+    .i_alloc_id   (i_alloc_desc.id),
+    .i_busy       (busy_r),
+    .i_free_vec   (rfree_vec),
+    .i_complete   (complete_r),
+    .i_pass       (pass_r),
+    .i_err        (err_r),
+    .i_ret_space  (ret_space),
+    .o_ret_valid  (ret_any),
+    .o_ret_idx    (ret_idx),
+    .o_ret_vec    (pick_vec),
+    .o_ret_fail   (ret_fail),
+    .o_ret_err    (ret_err)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Tracker state
@@ -590,10 +452,6 @@ module clb_rd_trk
       rx_done_r  <= '0;
       complete_r <= '0;
       err_r      <= '0;
-      head_r     <= '0;
-      tail_r     <= '0;
-      pend_r     <= '0;
-      chk_due_r  <= '0;
     end else begin
       for (int i = 0; i < NUM_RD; i++) begin
         if (rfree_vec[i]) begin
@@ -607,10 +465,6 @@ module clb_rd_trk
           rx_done_r[i]  <= 1'b0;
           complete_r[i] <= 1'b0;
           err_r[i]      <= 1'b0;
-          head_r[i]     <= 1'b0;
-          tail_r[i]     <= 1'b0;
-          pend_r[i]     <= 1'b0;
-          chk_due_r[i]  <= 1'b0;
         end else if (alloc_vec[i]) begin
           busy_r[i]     <= 1'b1;
           chk_r[i]      <= 1'b0;
@@ -622,10 +476,6 @@ module clb_rd_trk
           rx_done_r[i]  <= 1'b0;
           complete_r[i] <= 1'b0;
           err_r[i]      <= 1'b0;
-          head_r[i]     <= new_head;
-          tail_r[i]     <= 1'b1;
-          pend_r[i]     <= i_alloc_pend;
-          chk_due_r[i]  <= 1'b0;
         end else begin
           // Check result; a failing read is complete at once
           if (chk_vec[i]) begin
@@ -643,15 +493,6 @@ module clb_rd_trk
           end
           if (move_vec[i]) begin
             hold_r[i] <= 1'b1;
-          end
-
-          // Pending state and its deferred check
-          if (exit_vec[i]) begin
-            pend_r[i]    <= 1'b0;
-            chk_due_r[i] <= 1'b1;
-          end
-          if (due_take_vec[i]) begin
-            chk_due_r[i] <= 1'b0;
           end
 
           // Request and retry
@@ -675,15 +516,6 @@ module clb_rd_trk
             err_r[i]      <= written_err;
           end
 
-          // Order list
-          if (pick_vec[i]) begin
-            head_r[i] <= 1'b0;
-          end else if (promote_vec[i]) begin
-            head_r[i] <= 1'b1;
-          end
-          if ((pick_vec[i] && tail_r[i]) || (i_alloc_rd && tail_hit[i])) begin
-            tail_r[i] <= 1'b0;
-          end
         end
       end
     end
@@ -696,18 +528,13 @@ module clb_rd_trk
         line_r[i]       <= i_alloc_desc.line;
         tag_r[i]        <= i_alloc_desc.tag;
         master_r[i]     <= i_alloc_desc.master;
-        id_r[i]         <= i_alloc_desc.id;
         non_secure_r[i] <= i_alloc_desc.prot[1];
         hold_idx_r[i]   <= i_hold_idx;
-        exit_seq_r[i]   <= i_alloc_exit_seq;
       end else if (move_vec[i]) begin
-        hold_idx_r[i] <= move_idx_r;
+        hold_idx_r[i] <= move_idx;
       end
       if (chk_vec[i]) begin
         snoop_r[i] <= i_chk_snoop;
-      end
-      if (i_alloc_rd && tail_hit[i]) begin
-        next_r[i] <= i_alloc_rd_idx;
       end
     end
   end
@@ -731,9 +558,7 @@ module clb_rd_trk
 
   // Write trackers from allocation to done, for the hold checks
   logic [NUM_WR-1:0]     wr_live_r;
-  logic [AW_SEQ_W-1:0]   move_seq_r;
   rd_vec_t               hold_dead;
-  rd_vec_t               move_not_older;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -743,16 +568,9 @@ module clb_rd_trk
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_wr) begin
-      move_seq_r <= i_alloc_desc.aw_seq;
-    end
-  end
-
   always_comb begin
     for (int i = 0; i < NUM_RD; i++) begin
-      hold_dead[i]      = hold_r[i] && !wr_live_r[hold_idx_r[i]];
-      move_not_older[i] = move_vec[i] && !seq_older(move_seq_r, exit_seq_r[i]);
+      hold_dead[i] = hold_r[i] && !wr_live_r[hold_idx_r[i]];
     end
   end
 
@@ -761,8 +579,6 @@ module clb_rd_trk
     i_alloc_rd |-> (o_free_valid && (i_alloc_rd_idx == o_free_idx)));
   alloc_free_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_rd |-> !busy_r[i_alloc_rd_idx]);
-  offer_free_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !busy_r[o_free_idx]);
   chk_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chk_valid |-> (busy_r[i_chk_idx] && !chk_r[i_chk_idx]));
   rfree_picked_a :
@@ -770,12 +586,8 @@ module clb_rd_trk
     i_rfree_valid |-> (busy_r[i_rfree_idx] && picked_r[i_rfree_idx]));
   done_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_done_vec));
-  tail_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_rd |-> $onehot0(tail_hit));
   sel_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sel_vec));
-  pick_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_vec));
   req_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
     o_req
@@ -790,39 +602,21 @@ module clb_rd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend && !lock_r) |-> i_credit_avail);
   state_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((chk_r | hold_r | sent_r | complete_r | head_r | tail_r | pend_r | chk_due_r) & ~busy_r) == '0);
+    ((chk_r | hold_r | sent_r | complete_r) & ~busy_r) == '0);
   pend_unchecked_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((pend_r | chk_due_r) & (chk_r | sent_r)) == '0);
-  pend_due_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_r & chk_due_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (unchecked & (chk_r | sent_r)) == '0);
   pend_no_req_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid |-> !pend_r[sel_idx] && !chk_due_r[sel_idx] && !(pend_chk_valid_r && (pend_chk_idx_r == sel_idx)));
+    o_req_valid |-> !unchecked[sel_idx]);
   pend_no_result_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chk_valid |-> !pend_r[i_chk_idx] && !chk_due_r[i_chk_idx] && !(pend_chk_valid_r && (pend_chk_idx_r == i_chk_idx)));
-  pend_chk_offer_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pend_chk_valid_r |-> busy_r[pend_chk_idx_r] && !pend_r[pend_chk_idx_r] && !chk_due_r[pend_chk_idx_r] && !chk_r[pend_chk_idx_r]);
-  pend_chk_hold_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pend_chk_valid_r && !pend_chk_fire) |=> (pend_chk_valid_r && $stable(
-    pend_chk_idx_r
-  )));
-  pend_chk_stop_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_rd |-> !o_pend_chk_valid);
+    i_chk_valid |-> !unchecked[i_chk_idx]);
   pend_alloc_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc_rd && i_alloc_pend) |-> !i_alloc_wr);
   hold_live_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_dead == '0);
-  move_older_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_not_older == '0);
   move_not_done_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_valid_r |-> !i_done_vec[move_idx_r]);
-  head_unpicked_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_r & picked_r) == '0);
-  tail_unpicked_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tail_r & picked_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) move_valid |-> !i_done_vec[move_idx]);
 `endif
 
 endmodule

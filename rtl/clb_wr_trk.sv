@@ -143,17 +143,8 @@ module clb_wr_trk
   logic [NUM_PICK-1:0][NUM_WR-1:0] pick_oldest;
   logic [NUM_WR-1:0]      new_elig;
   logic [NUM_WR-1:0]      resend_cand;
-  logic                   resend_go;
-  logic                   req_held_r;
-  logic [WR_IDX_W-1:0]    req_held_idx_r;
-  logic                   req_held_resend_r;
-  logic [NUM_WR-1:0]      held_vec;
   logic [NUM_WR-1:0]      sel_vec;
   logic [WR_IDX_W-1:0]    sel_idx;
-  logic                   sel_resend;
-  logic                   sel_snoop;
-  logic                   sel_full;
-  logic                   req_take;
   logic                   first_take;
   logic [NUM_WR-1:0]      take_vec;
   logic [NUM_WR-1:0]      first_take_vec;
@@ -263,69 +254,33 @@ module clb_wr_trk
     .o_oldest   (pick_oldest)
   );
 
-  // Resends go first; an offer not taken is held so the payload stays stable
-  assign resend_go  = i_credit_avail && (|resend_cand);
-  assign held_vec   = decode(1'b1, req_held_idx_r);
-  assign sel_resend = req_held_r ? req_held_resend_r : resend_go;
-
-  always_comb begin
-    if (req_held_r) begin
-      sel_vec = held_vec;
-    end else if (resend_go) begin
-      sel_vec = pick_oldest[PICK_RESEND];
-    end else begin
-      sel_vec = pick_oldest[PICK_NEW];
-    end
-  end
-
-  assign sel_idx     = encode(sel_vec);
-  assign o_req_valid = i_rst_n && (req_held_r || resend_go || (|new_elig));
-
-  // Build the request flit
-  assign sel_snoop = |(sel_vec & snoop_now);
-  assign sel_full  = |(sel_vec & full_now);
-
-  always_comb begin
-    o_req             = '0;
-    o_req.txn_id      = {1'b1, TXN_IDX_W'(sel_idx)};
-    o_req.non_secure  = |(sel_vec & non_secure_r);
-    o_req.allow_retry = !sel_resend;
-    if (!sel_snoop) begin
-      o_req.op = OP_WRITE_NO_SNOOP;
-    end else if (sel_full) begin
-      o_req.op = OP_WRITE_UNIQUE_FULL;
-    end else begin
-      o_req.op = OP_WRITE_UNIQUE_PTL;
-    end
-    for (int i = 0; i < NUM_WR; i++) begin
-      o_req.line   = o_req.line | (line_r[i] & {LINE_ADDR_W{sel_vec[i]}});
-      o_req.tag    = o_req.tag | (tag_r[i] & {TAG_W{sel_vec[i]}});
-      o_req.master = o_req.master | (master_r[i] & {MASTER_W{sel_vec[i]}});
-    end
-  end
-
-  assign o_req_resend = sel_resend;
-
-  // Request handshake
-  assign req_take        = o_req_valid && i_req_ready;
-  assign first_take      = req_take && !sel_resend;
-  assign take_vec        = sel_vec & {NUM_WR{req_take}};
-  assign first_take_vec  = take_vec & {NUM_WR{!sel_resend}};
-  assign resend_take_vec = take_vec & {NUM_WR{sel_resend}};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_held_r        <= 1'b0;
-      req_held_idx_r    <= '0;
-      req_held_resend_r <= 1'b0;
-    end else begin
-      req_held_r <= o_req_valid && !i_req_ready;
-      if (o_req_valid) begin
-        req_held_idx_r    <= sel_idx;
-        req_held_resend_r <= sel_resend;
-      end
-    end
-  end
+  clb_wr_req #(
+    .NUM_WR(NUM_WR)
+  ) u_req (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_new_any        (|new_elig),
+    .i_new_pick       (pick_oldest[PICK_NEW]),
+    .i_resend_any     (|resend_cand),
+    .i_resend_pick    (pick_oldest[PICK_RESEND]),
+    .i_credit_avail   (i_credit_avail),
+    .i_line           (line_r),
+    .i_tag            (tag_r),
+    .i_master         (master_r),
+    .i_non_secure     (non_secure_r),
+    .i_snoop          (snoop_now),
+    .i_full           (full_now),
+    .o_req_valid      (o_req_valid),
+    .i_req_ready      (i_req_ready),
+    .o_req            (o_req),
+    .o_req_resend     (o_req_resend),
+    .o_sel_vec        (sel_vec),
+    .o_sel_idx        (sel_idx),
+    .o_first_take     (first_take),
+    .o_take_vec       (take_vec),
+    .o_first_take_vec (first_take_vec),
+    .o_resend_take_vec(resend_take_vec)
+  );
 
   // Check each response against the state of its tracker
   clb_wr_rsp #(
@@ -599,16 +554,6 @@ module clb_wr_trk
     i_wdata_valid |-> ((valid_r[i_wdata_idx] && !data_r[i_wdata_idx]) || alloc_vec[i_wdata_idx]));
   no_fail_request_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> (|(sel_vec & pass_now & valid_r)));
-  req_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> $onehot(sel_vec));
-  req_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
-    o_req
-  ) && $stable(
-    o_req_resend
-  )));
-  resend_credit_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> i_credit_avail);
   resp_allocated_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (resp_vec & ~valid_r) == '0);
   done_onehot_a :

@@ -11,8 +11,9 @@ UNITS = {
     "clb_axi_in": ["clb_axi_req.sv", "clb_split.sv", "clb_axi_wdat.sv", "clb_axi_resp.sv"],
     "clb_check": ["clb_check.sv", "clb_check_regs.sv", "clb_check_match.sv", "clb_check_commit.sv"],
     "clb_hazard": ["clb_hazard.sv"],
-    "clb_rd_trk": ["clb_rd_trk.sv", "clb_rd_receive.sv", "clb_rd_rob.sv"],
-    "clb_wr_trk": ["clb_wr_trk.sv", "clb_wr_age.sv", "clb_wr_rr.sv", "clb_wr_ack.sv"],
+    "clb_rd_trk": ["clb_rd_trk.sv", "clb_rd_free.sv", "clb_rd_pend.sv", "clb_rd_order.sv",
+                   "clb_rd_receive.sv", "clb_rd_rob.sv"],
+    "clb_wr_trk": ["clb_wr_trk.sv", "clb_wr_req.sv", "clb_wr_age.sv", "clb_wr_rr.sv", "clb_wr_ack.sv"],
 }
 PER_UNIT = 5
 

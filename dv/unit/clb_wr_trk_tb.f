@@ -5,5 +5,6 @@ rtl/clb_wr_age.sv
 rtl/clb_wr_rr.sv
 rtl/clb_wr_ack.sv
 rtl/clb_wr_rsp.sv
+rtl/clb_wr_req.sv
 rtl/clb_wr_trk.sv
 dv/unit/clb_wr_trk_tb.sv
