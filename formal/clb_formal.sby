@@ -70,6 +70,7 @@ opt_clean
 
 [file clb_formal.f]
 clb_pkg.sv
+clb_onehot_pkg.sv
 clb_link_pkg.sv
 clb_fifo.sv
 clb_formal_ram.sv
@@ -106,6 +107,7 @@ clb_formal_top.sv
 
 [files]
 ../rtl/clb_pkg.sv
+../rtl/clb_onehot_pkg.sv
 ../rtl/clb_link_pkg.sv
 ../rtl/clb_fifo.sv
 clb_formal_ram.sv

@@ -1,4 +1,5 @@
 rtl/clb_pkg.sv
+rtl/clb_onehot_pkg.sv
 rtl/clb_link_pkg.sv
 rtl/clb_fifo.sv
 rtl/clb_ram_1p.sv

@@ -2,6 +2,7 @@
 
 module clb_hazard
   import clb_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_WR = 64,
   localparam int WR_IDX_W = $clog2(NUM_WR)
@@ -49,18 +50,6 @@ module clb_hazard
   line_desc_t unused_desc;
   assign unused_desc = i_alloc_desc;
 
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [WR_IDX_W-1:0] encode(input logic [NUM_WR-1:0] vec);
-    logic [WR_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_WR; i++) begin
-      if (vec[i]) begin
-        idx = idx | WR_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   // Compare the allocated line against every entry
   always_comb begin
     for (int i = 0; i < NUM_WR; i++) begin
@@ -80,9 +69,9 @@ module clb_hazard
                        (youngest_r | (succ_seen_r & ~succ_older_than_stamp));
 
   assign o_wr_hold_valid = i_alloc_wr && (|wr_hold_vec);
-  assign o_wr_hold_idx   = encode(wr_hold_vec);
+  assign o_wr_hold_idx   = WR_IDX_W'(onehot_encode(onehot_vec_t'(wr_hold_vec)));
   assign o_rd_hold_valid = i_alloc_rd && i_strong && (|rd_hold_vec);
-  assign o_rd_hold_idx   = encode(rd_hold_vec);
+  assign o_rd_hold_idx   = WR_IDX_W'(onehot_encode(onehot_vec_t'(rd_hold_vec)));
 
   // Insert the new write as the youngest of its line
   assign prev_youngest = line_hit & youngest_r;

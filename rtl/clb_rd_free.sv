@@ -1,6 +1,8 @@
 // Read tracker free offer
 
-module clb_rd_free #(
+module clb_rd_free
+  import clb_onehot_pkg::*;
+#(
   parameter int NUM_RD = 96,
   localparam int RD_IDX_W = $clog2(NUM_RD)
 ) (
@@ -24,6 +26,8 @@ module clb_rd_free #(
   rd_vec_t               offer_vec_r;
   rd_vec_t               offer_first;
   rd_vec_t               offer_second;
+  rd_vec_t               idle_vec;
+  rd_vec_t               idle_other;
   rd_vec_t               base_vec;
   logic [RD_IDX_W-1:0]   base_idx;
   rd_vec_t               base_avail;
@@ -32,37 +36,17 @@ module clb_rd_free #(
   rd_vec_t               rfree_below;
   logic                  rfree_wins;
 
-  // Lowest set bit of a vector
-  function automatic rd_vec_t lowest(input rd_vec_t vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [RD_IDX_W-1:0] encode(input rd_vec_t vec);
-    logic [RD_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_RD; i++) begin
-      if (vec[i]) begin
-        idx = idx | RD_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Decode an index to a one-hot vector
-  function automatic rd_vec_t decode(input logic valid, input logic [RD_IDX_W-1:0] idx);
-    return valid ? (rd_vec_t'(1) << idx) : '0;
-  endfunction
-
-  assign rfree_vec = decode(i_rfree_valid, i_rfree_idx);
+  assign rfree_vec = rd_vec_t'(onehot_decode(i_rfree_valid, onehot_idx_t'(i_rfree_idx)));
 
   // Offer the lowest free tracker other than the one taken this cycle
-  assign offer_first  = lowest(~i_busy);
-  assign offer_second = lowest(~i_busy & ~offer_vec_r);
+  assign idle_vec     = ~i_busy;
+  assign idle_other   = ~i_busy & ~offer_vec_r;
+  assign offer_first  = rd_vec_t'(onehot_lowest(onehot_vec_t'(idle_vec)));
+  assign offer_second = rd_vec_t'(onehot_lowest(onehot_vec_t'(idle_other)));
   assign base_vec     = i_alloc ? offer_second : offer_first;
-  assign base_avail   = i_alloc ? (~i_busy & ~offer_vec_r) : ~i_busy;
+  assign base_avail   = i_alloc ? idle_other : idle_vec;
   assign base_valid   = (base_avail != '0);
-  assign base_idx     = i_alloc ? encode(offer_second) : encode(offer_first);
+  assign base_idx     = RD_IDX_W'(onehot_encode(onehot_vec_t'(base_vec)));
   assign rfree_below  = ~(~rd_vec_t'(0) << i_rfree_idx);
   assign rfree_wins   = i_rfree_valid && (32'(i_rfree_idx) < NUM_RD) &&
                         !(i_alloc && (i_rfree_idx == offer_idx_r)) &&
@@ -88,7 +72,8 @@ module clb_rd_free #(
   offer_free_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !i_busy[o_free_idx]);
   offer_matches_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_valid_r |-> (offer_vec_r == decode(1'b1, offer_idx_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    offer_valid_r |-> (offer_vec_r == rd_vec_t'(onehot_decode(1'b1, onehot_idx_t'(offer_idx_r)))));
 `endif
 
 endmodule

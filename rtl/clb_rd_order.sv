@@ -2,6 +2,7 @@
 
 module clb_rd_order
   import clb_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_RD = 96,
   localparam int RD_IDX_W = $clog2(NUM_RD)
@@ -55,39 +56,7 @@ module clb_rd_order
   logic [RD_IDX_W-1:0]   ret_next;
   logic                  ret_is_tail;
 
-  // Lowest set bit of a vector
-  function automatic rd_vec_t lowest(input rd_vec_t vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [RD_IDX_W-1:0] encode(input rd_vec_t vec);
-    logic [RD_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_RD; i++) begin
-      if (vec[i]) begin
-        idx = idx | RD_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Decode an index to a one-hot vector
-  function automatic rd_vec_t decode(input logic valid, input logic [RD_IDX_W-1:0] idx);
-    return valid ? (rd_vec_t'(1) << idx) : '0;
-  endfunction
-
-  // Round-robin pick that starts above the last winner
-  function automatic rd_vec_t rr_pick(input rd_vec_t low, input rd_vec_t high);
-    return (high != '0) ? high : low;
-  endfunction
-
-  // Mask of the positions above the lowest set bit, taken from the vector itself
-  function automatic rd_vec_t above_lowest(input rd_vec_t vec);
-    return ~(vec ^ (vec - 1'b1));
-  endfunction
-
-  assign alloc_vec = decode(i_alloc_valid, i_alloc_idx);
+  assign alloc_vec = rd_vec_t'(onehot_decode(i_alloc_valid, onehot_idx_t'(i_alloc_idx)));
 
   // Find the tail of the ID list that the new line joins
   always_comb begin
@@ -97,7 +66,7 @@ module clb_rd_order
   end
 
   assign tail_found = (tail_hit != '0);
-  assign tail_idx   = encode(tail_hit);
+  assign tail_idx   = RD_IDX_W'(onehot_encode(onehot_vec_t'(tail_hit)));
 
   // A tail picked in the cycle of the append leaves the new line at the head
   assign new_head = !tail_found || (ret_any && (ret_idx == tail_idx));
@@ -105,11 +74,11 @@ module clb_rd_order
   // Pick a complete head, round-robin over the lists
   assign ret_ready  = head_r & i_complete;
   assign ret_masked = ret_ready & ret_mask_r;
-  assign ret_low    = lowest(ret_ready);
-  assign ret_high   = lowest(ret_masked);
-  assign pick_vec   = i_ret_space ? rr_pick(ret_low, ret_high) : '0;
+  assign ret_low    = rd_vec_t'(onehot_lowest(onehot_vec_t'(ret_ready)));
+  assign ret_high   = rd_vec_t'(onehot_lowest(onehot_vec_t'(ret_masked)));
+  assign pick_vec   = !i_ret_space ? '0 : (ret_high != '0) ? ret_high : ret_low;
   assign ret_any    = i_ret_space && (ret_ready != '0);
-  assign ret_idx    = encode(pick_vec);
+  assign ret_idx    = RD_IDX_W'(onehot_encode(onehot_vec_t'(pick_vec)));
 
   // Move the head to the next line of the list at pick
   always_comb begin
@@ -127,7 +96,7 @@ module clb_rd_order
     end
   end
 
-  assign promote_vec = decode(ret_any && !ret_is_tail, ret_next);
+  assign promote_vec = rd_vec_t'(onehot_decode(ret_any && !ret_is_tail, onehot_idx_t'(ret_next)));
 
   assign o_ret_valid = ret_any;
   assign o_ret_idx   = ret_idx;
@@ -137,7 +106,8 @@ module clb_rd_order
     if (!i_rst_n) begin
       ret_mask_r <= '0;
     end else if (ret_any) begin
-      ret_mask_r <= (ret_masked != '0) ? above_lowest(ret_masked) : above_lowest(ret_ready);
+      ret_mask_r <= (ret_masked != '0) ? rd_vec_t'(onehot_above_lowest(onehot_vec_t'(ret_masked))) :
+                                         rd_vec_t'(onehot_above_lowest(onehot_vec_t'(ret_ready)));
     end
   end
 

@@ -2,6 +2,7 @@
 
 module clb_rd_pend
   import clb_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_RD = 96,
   parameter int NUM_WR = 64,
@@ -83,29 +84,7 @@ module clb_rd_pend
   logic                   pend_chk_nonsecure_r;
   logic                   pend_chk_fire;
 
-  // Lowest set bit of a vector
-  function automatic rd_vec_t lowest(input rd_vec_t vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [RD_IDX_W-1:0] encode(input rd_vec_t vec);
-    logic [RD_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_RD; i++) begin
-      if (vec[i]) begin
-        idx = idx | RD_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Decode an index to a one-hot vector
-  function automatic rd_vec_t decode(input logic valid, input logic [RD_IDX_W-1:0] idx);
-    return valid ? (rd_vec_t'(1) << idx) : '0;
-  endfunction
-
-  assign alloc_vec = decode(i_alloc_rd, i_alloc_rd_idx);
+  assign alloc_vec = rd_vec_t'(onehot_decode(i_alloc_rd, onehot_idx_t'(i_alloc_rd_idx)));
 
   // Register each write allocation before the compare against every read tracker. A read that
   // turns pending in the next cycle finds that write in its own CAM lookup instead.
@@ -148,7 +127,7 @@ module clb_rd_pend
   // Offer one check at a time, held while reads are stopped
   assign pend_chk_fire = pend_chk_valid_r && !i_stop_rd;
   assign due_load      = !pend_chk_valid_r || pend_chk_fire;
-  assign due_pick      = lowest(chk_due_r);
+  assign due_pick      = rd_vec_t'(onehot_lowest(onehot_vec_t'(chk_due_r)));
   assign due_take_vec  = due_load ? due_pick : '0;
 
   always_ff @(posedge i_clk) begin
@@ -177,7 +156,7 @@ module clb_rd_pend
 
   always_ff @(posedge i_clk) begin
     if (due_load) begin
-      pend_chk_idx_r       <= encode(due_pick);
+      pend_chk_idx_r       <= RD_IDX_W'(onehot_encode(onehot_vec_t'(due_pick)));
       pend_chk_line_r      <= due_line;
       pend_chk_master_r    <= due_master;
       pend_chk_tag_r       <= due_tag;
@@ -192,7 +171,8 @@ module clb_rd_pend
   assign o_chk_tag       = pend_chk_tag_r;
   assign o_chk_nonsecure = pend_chk_nonsecure_r;
 
-  assign o_unchecked = pend_r | chk_due_r | decode(pend_chk_valid_r, pend_chk_idx_r);
+  assign o_unchecked = pend_r | chk_due_r |
+                       rd_vec_t'(onehot_decode(pend_chk_valid_r, onehot_idx_t'(pend_chk_idx_r)));
 
   // Pending state and its deferred check
   always_ff @(posedge i_clk) begin

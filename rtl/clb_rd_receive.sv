@@ -3,6 +3,7 @@
 module clb_rd_receive
   import clb_pkg::*;
   import clb_link_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int DATA_W = 256,
   parameter int NUM_RD = 96,
@@ -87,24 +88,15 @@ module clb_rd_receive
 
   logic                  unexpected_r;
 
-  // Decode an index to a one-hot vector
-  function automatic rd_vec_t decode(input logic valid, input logic [RD_IDX_W-1:0] idx);
-    return valid ? (rd_vec_t'(1) << idx) : '0;
-  endfunction
-
-  // Bit of a tracker vector; an index past the last tracker reads zero
-  function automatic logic bit_of(input rd_vec_t vec, input logic [RD_IDX_W-1:0] idx);
-    return (vec & decode(1'b1, idx)) != '0;
-  endfunction
-
   // ---------------------------------------------------------------------------------------------
   // Retries
 
   // A retry is expected only for a first request that has no data yet
   always_comb begin
     for (int l = 0; l < RSP_LANES; l++) begin
-      retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) && bit_of(i_waiting_data, i_retry_idx[l]) &&
-        !bit_of(i_resent, i_retry_idx[l]) && !(pkt_open && (pkt_idx == i_retry_idx[l]));
+      retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) &&
+        onehot_bit(onehot_vec_t'(i_waiting_data), onehot_idx_t'(i_retry_idx[l])) &&
+        !onehot_bit(onehot_vec_t'(i_resent), onehot_idx_t'(i_retry_idx[l])) && !(pkt_open && (pkt_idx == i_retry_idx[l]));
     end
     if (retry_ok[0] && (i_retry_idx[1] == i_retry_idx[0])) begin
       retry_ok[1] = 1'b0;
@@ -112,7 +104,8 @@ module clb_rd_receive
     retry_bad = i_retry_valid & ~retry_ok;
   end
 
-  assign o_retry_vec = decode(retry_ok[0], i_retry_idx[0]) | decode(retry_ok[1], i_retry_idx[1]);
+  assign o_retry_vec = rd_vec_t'(onehot_decode(retry_ok[0], onehot_idx_t'(i_retry_idx[0]))) |
+                       rd_vec_t'(onehot_decode(retry_ok[1], onehot_idx_t'(i_retry_idx[1])));
 
   // Spread the retries of one cycle over both banks in arrival order
   always_comb begin
@@ -173,11 +166,13 @@ module clb_rd_receive
   assign flit_in_range = (i_rxdat.txn_id[TXN_ID_W-1:RD_IDX_W] == '0) && (32'(flit_idx) < NUM_RD);
   // Take a flit only as the next beat of its packet, so a stray flit never opens one
   assign flit_good     = flit_in_range && (i_rxdat.beat == pkt_beat) &&
-                         (pkt_open ? (flit_idx == pkt_idx) : bit_of(i_waiting_data, flit_idx));
+                         (pkt_open ? (flit_idx == pkt_idx) :
+                                     onehot_bit(onehot_vec_t'(i_waiting_data), onehot_idx_t'(flit_idx)));
   assign flit_fire     = i_rxdat_valid && o_rxdat_ready;
   assign o_rxdat_ready = flit_ready && i_rst_n;
-  assign o_rx_done_vec = decode(flit_fire && flit_good && pkt_final, flit_idx);
-  assign o_written_vec = decode(written, written_idx);
+  assign o_rx_done_vec = rd_vec_t'(onehot_decode(flit_fire && flit_good && pkt_final,
+                                                 onehot_idx_t'(flit_idx)));
+  assign o_written_vec = rd_vec_t'(onehot_decode(written, onehot_idx_t'(written_idx)));
 
   clb_rd_rob #(
     .DATA_W(DATA_W),

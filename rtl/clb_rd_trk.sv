@@ -3,6 +3,7 @@
 module clb_rd_trk
   import clb_pkg::*;
   import clb_link_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int DATA_W = 256,
   parameter int NUM_RD = 96,
@@ -128,6 +129,7 @@ module clb_rd_trk
   // Request pick
   rd_vec_t               req_elig;
   rd_vec_t               req_mask_r;
+  rd_vec_t               req_masked;
   rd_vec_t               req_mask_nxt;
   rd_vec_t               req_low;
   rd_vec_t               req_high;
@@ -158,48 +160,6 @@ module clb_rd_trk
   logic                  ret_fail;
   logic                  ret_err;
 
-  // Lowest set bit of a vector
-  function automatic rd_vec_t lowest(input rd_vec_t vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [RD_IDX_W-1:0] encode(input rd_vec_t vec);
-    logic [RD_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_RD; i++) begin
-      if (vec[i]) begin
-        idx = idx | RD_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Decode an index to a one-hot vector
-  function automatic rd_vec_t decode(input logic valid, input logic [RD_IDX_W-1:0] idx);
-    return valid ? (rd_vec_t'(1) << idx) : '0;
-  endfunction
-
-  // Bit of a tracker vector; an index past the last tracker reads zero
-  function automatic logic bit_of(input rd_vec_t vec, input logic [RD_IDX_W-1:0] idx);
-    return (vec & decode(1'b1, idx)) != '0;
-  endfunction
-
-  // Round-robin pick that starts above the last winner
-  function automatic rd_vec_t rr_pick(input rd_vec_t low, input rd_vec_t high);
-    return (high != '0) ? high : low;
-  endfunction
-
-  // Mask of the positions above the lowest set bit, taken from the vector itself
-  function automatic rd_vec_t above_lowest(input rd_vec_t vec);
-    return ~(vec ^ (vec - 1'b1));
-  endfunction
-
-  // Mask of the positions above an index
-  function automatic rd_vec_t above_index(input logic [RD_IDX_W-1:0] idx);
-    return ~rd_vec_t'(0) << (idx + 1'b1);
-  endfunction
-
   // Only the fields that a read returns are kept
   line_desc_t unused_desc;
   assign unused_desc = i_alloc_desc;
@@ -207,8 +167,8 @@ module clb_rd_trk
   // ---------------------------------------------------------------------------------------------
   // Allocation and free offer
 
-  assign alloc_vec = decode(i_alloc_rd, i_alloc_rd_idx);
-  assign rfree_vec = decode(i_rfree_valid, i_rfree_idx);
+  assign alloc_vec = rd_vec_t'(onehot_decode(i_alloc_rd, onehot_idx_t'(i_alloc_rd_idx)));
+  assign rfree_vec = rd_vec_t'(onehot_decode(i_rfree_valid, onehot_idx_t'(i_rfree_idx)));
 
   clb_rd_free #(
     .NUM_RD(NUM_RD)
@@ -226,18 +186,11 @@ module clb_rd_trk
   // ---------------------------------------------------------------------------------------------
   // Check results and holds
 
-  assign chk_vec = decode(i_chk_valid, i_chk_idx);
+  assign chk_vec = rd_vec_t'(onehot_decode(i_chk_valid, onehot_idx_t'(i_chk_idx)));
 
   assign done_any = (i_done_vec != '0);
 
-  always_comb begin
-    done_idx = '0;
-    for (int w = 0; w < NUM_WR; w++) begin
-      if (i_done_vec[w]) begin
-        done_idx = done_idx | WR_IDX_W'(w);
-      end
-    end
-  end
+  assign done_idx = WR_IDX_W'(onehot_encode(onehot_vec_t'(i_done_vec)));
 
   always_comb begin
     for (int i = 0; i < NUM_RD; i++) begin
@@ -288,12 +241,13 @@ module clb_rd_trk
   // Request pick
 
   // Eligible from registered state; a line checked this cycle can go when nothing else waits
-  assign req_elig = busy_r & chk_r & pass_r & ~hold_r & ~sent_r;
-  assign req_low  = lowest(req_elig);
-  assign req_high = lowest(req_elig & req_mask_r);
-  assign req_pick = rr_pick(req_low, req_high);
-  assign req_any  = (req_elig != '0);
-  assign bypass   = i_chk_valid && i_chk_pass && !bit_of(hold_r, i_chk_idx);
+  assign req_elig   = busy_r & chk_r & pass_r & ~hold_r & ~sent_r;
+  assign req_masked = req_elig & req_mask_r;
+  assign req_low    = rd_vec_t'(onehot_lowest(onehot_vec_t'(req_elig)));
+  assign req_high   = rd_vec_t'(onehot_lowest(onehot_vec_t'(req_masked)));
+  assign req_pick   = (req_high != '0) ? req_high : req_low;
+  assign req_any    = (req_elig != '0);
+  assign bypass     = i_chk_valid && i_chk_pass && !onehot_bit(onehot_vec_t'(hold_r), onehot_idx_t'(i_chk_idx));
 
   assign resend_ready = resend_pending && i_credit_avail;
 
@@ -302,29 +256,30 @@ module clb_rd_trk
     sel_resend = 1'b0;
     sel_bypass = 1'b0;
     if (lock_r) begin
-      sel_vec    = decode(1'b1, lock_idx_r);
+      sel_vec    = rd_vec_t'(onehot_decode(1'b1, onehot_idx_t'(lock_idx_r)));
       sel_resend = lock_resend_r;
     end else if (resend_ready) begin
-      sel_vec    = decode(1'b1, resend_idx);
+      sel_vec    = rd_vec_t'(onehot_decode(1'b1, onehot_idx_t'(resend_idx)));
       sel_resend = 1'b1;
     end else if (req_any) begin
       sel_vec = req_pick;
     end else begin
-      sel_vec    = decode(bypass, i_chk_idx);
+      sel_vec    = rd_vec_t'(onehot_decode(bypass, onehot_idx_t'(i_chk_idx)));
       sel_bypass = bypass;
     end
   end
 
-  assign sel_idx = encode(sel_vec);
+  assign sel_idx = RD_IDX_W'(onehot_encode(onehot_vec_t'(sel_vec)));
 
   // Next round-robin mask, from the words that the pick starts from
   always_comb begin
     if (lock_r) begin
-      req_mask_nxt = above_index(lock_idx_r);
+      req_mask_nxt = rd_vec_t'(onehot_above_index(onehot_idx_t'(lock_idx_r)));
     end else if (req_any) begin
-      req_mask_nxt = ((req_elig & req_mask_r) != '0) ? above_lowest(req_elig & req_mask_r) : above_lowest(req_elig);
+      req_mask_nxt = (req_masked != '0) ? rd_vec_t'(onehot_above_lowest(onehot_vec_t'(req_masked))) :
+                                          rd_vec_t'(onehot_above_lowest(onehot_vec_t'(req_elig)));
     end else begin
-      req_mask_nxt = above_index(i_chk_idx);
+      req_mask_nxt = rd_vec_t'(onehot_above_index(onehot_idx_t'(i_chk_idx)));
     end
   end
 
@@ -545,6 +500,11 @@ module clb_rd_trk
   assign o_unaccepted = ((busy_r & chk_r & pass_r & ~rx_done_r) != '0);
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (NUM_RD <= ONEHOT_W)
+    else $fatal(1, "NUM_RD must fit the one-hot functions");
+  end
+
   rd_vec_t picked_r;
 
   // Track returned lines for the checks below

@@ -3,6 +3,7 @@
 module clb_wr_req
   import clb_pkg::*;
   import clb_link_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_WR = 64,
   localparam int WR_IDX_W = $clog2(NUM_WR)
@@ -52,29 +53,9 @@ module clb_wr_req
   logic                   sel_full;
   logic                   req_take;
 
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [WR_IDX_W-1:0] encode(input logic [NUM_WR-1:0] vec);
-    logic [WR_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_WR; i++) begin
-      if (vec[i]) begin
-        idx = idx | WR_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Decode an index when enabled
-  function automatic logic [NUM_WR-1:0] decode(input logic enable, input logic [WR_IDX_W-1:0] idx);
-    logic [NUM_WR-1:0] vec;
-    vec = '0;
-    vec[idx] = enable;
-    return vec;
-  endfunction
-
   // Resends go first; an offer not taken is held so the payload stays stable
   assign resend_go  = i_credit_avail && i_resend_any;
-  assign held_vec   = decode(1'b1, req_held_idx_r);
+  assign held_vec   = NUM_WR'(onehot_decode(1'b1, onehot_idx_t'(req_held_idx_r)));
   assign sel_resend = req_held_r ? req_held_resend_r : resend_go;
 
   always_comb begin
@@ -87,7 +68,7 @@ module clb_wr_req
     end
   end
 
-  assign sel_idx     = encode(sel_vec);
+  assign sel_idx     = WR_IDX_W'(onehot_encode(onehot_vec_t'(sel_vec)));
   assign o_req_valid = i_rst_n && (req_held_r || resend_go || i_new_any);
 
   // Build the request flit

@@ -1,13 +1,17 @@
-// Round-robin pick with a held grant
+// Request pick with a held grant
 
-module clb_wr_rr #(
+module clb_wr_rr
+  import clb_onehot_pkg::*;
+#(
   parameter int NUM = 64,
+  parameter bit GIVEN_PICK = 1'b0,
   localparam int IDX_W = $clog2(NUM)
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
 
   input  logic [NUM-1:0]   i_req,
+  input  logic [NUM-1:0]   i_pick,
   input  logic             i_enable,
 
   output logic             o_valid,
@@ -27,30 +31,16 @@ module clb_wr_rr #(
   logic [NUM-1:0]   held_grant;
   logic [IDX_W-1:0] pick_idx;
 
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [IDX_W-1:0] encode(input logic [NUM-1:0] vec);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM; i++) begin
-      if (vec[i]) begin
-        idx = idx | IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Prefer requests above the last grant
+  // Prefer requests above the last grant. With GIVEN_PICK the caller's one-hot pick among the
+  // requests (the oldest, for data sends) is offered instead.
   assign masked       = i_req & after_r;
-  assign masked_first = masked & (~masked + 1'b1);
-  assign plain_first  = i_req & (~i_req + 1'b1);
-  assign pick         = (|masked) ? masked_first : plain_first;
-  assign pick_idx     = encode(pick);
+  assign masked_first = NUM'(onehot_lowest(onehot_vec_t'(masked)));
+  assign plain_first  = NUM'(onehot_lowest(onehot_vec_t'(i_req)));
+  assign pick         = GIVEN_PICK ? i_pick : (|masked) ? masked_first : plain_first;
+  assign pick_idx     = IDX_W'(onehot_encode(onehot_vec_t'(pick)));
 
   // Keep offering the same entry until it is taken
-  always_comb begin
-    held_grant = '0;
-    held_grant[held_idx_r] = 1'b1;
-  end
+  assign held_grant = NUM'(onehot_decode(1'b1, onehot_idx_t'(held_idx_r)));
 
   assign o_valid = i_rst_n && (held_r || (i_enable && (|i_req)));
   assign o_grant = held_r ? held_grant : pick;

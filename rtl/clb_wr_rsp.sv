@@ -3,6 +3,7 @@
 module clb_wr_rsp
   import clb_pkg::*;
   import clb_link_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_WR = 64,
   localparam int WR_IDX_W = $clog2(NUM_WR)
@@ -46,14 +47,6 @@ module clb_wr_rsp
   logic [NUM_WR-1:0]                  err_vec;
   logic                               unexpected_r;
 
-  // Decode an index when enabled
-  function automatic logic [NUM_WR-1:0] decode(input logic enable, input logic [WR_IDX_W-1:0] idx);
-    logic [NUM_WR-1:0] vec;
-    vec = '0;
-    vec[idx] = enable;
-    return vec;
-  endfunction
-
   // Check each response against the state of its tracker. The checks are made per tracker,
   // because a Comp taken here is acknowledged in the same cycle.
   always_comb begin
@@ -68,7 +61,8 @@ module clb_wr_rsp
 
       // Two responses for one tracker in a cycle never come from a legal home
       lane_first[l] = (l == 0) || !i_rsp_valid[0] || (lane_idx[0] != lane_idx[l]);
-      lane_vec[l]   = decode(i_rsp_valid[l] && lane_in_range[l] && lane_first[l], lane_idx[l]);
+      lane_vec[l]   = NUM_WR'(onehot_decode(i_rsp_valid[l] && lane_in_range[l] && lane_first[l],
+                                            onehot_idx_t'(lane_idx[l])));
 
       lane_grant[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_WRITE_GRANT}} &
                       i_valid & i_outstanding & ~i_granted;

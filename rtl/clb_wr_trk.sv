@@ -3,6 +3,7 @@
 module clb_wr_trk
   import clb_pkg::*;
   import clb_link_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_WR = 64,
   localparam int WR_IDX_W = $clog2(NUM_WR)
@@ -172,39 +173,18 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      elder_sent_now;
 
   // Data send
-  logic                   dsend_held_r;
-  logic [WR_IDX_W-1:0]    dsend_held_idx_r;
   logic [NUM_WR-1:0]      dsend_vec;
+  logic                   dsend_held;
   logic [NUM_WR-1:0]      dsend_take_vec;
   line_desc_t             unused_desc;
-
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [WR_IDX_W-1:0] encode(input logic [NUM_WR-1:0] vec);
-    logic [WR_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_WR; i++) begin
-      if (vec[i]) begin
-        idx = idx | WR_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Decode an index when enabled
-  function automatic logic [NUM_WR-1:0] decode(input logic enable, input logic [WR_IDX_W-1:0] idx);
-    logic [NUM_WR-1:0] vec;
-    vec = '0;
-    vec[idx] = enable;
-    return vec;
-  endfunction
 
   // Burst geometry and stamps are not needed here
   assign unused_desc = i_alloc_desc;
 
   // Decode input events
-  assign alloc_vec = decode(i_alloc_wr, i_alloc_wr_idx);
-  assign chk_vec   = decode(i_chk_valid, i_chk_idx);
-  assign wdata_vec = decode(i_wdata_valid, i_wdata_idx);
+  assign alloc_vec = NUM_WR'(onehot_decode(i_alloc_wr, onehot_idx_t'(i_alloc_wr_idx)));
+  assign chk_vec   = NUM_WR'(onehot_decode(i_chk_valid, onehot_idx_t'(i_chk_idx)));
+  assign wdata_vec = NUM_WR'(onehot_decode(i_wdata_valid, onehot_idx_t'(i_wdata_idx)));
 
   // Merge this cycle's check and data events
   assign failed    = checked_r & ~pass_r;
@@ -227,7 +207,7 @@ module clb_wr_trk
   end
 
   assign has_elder        = |tail_hit;
-  assign alloc_elder_idx  = encode(tail_hit);
+  assign alloc_elder_idx  = WR_IDX_W'(onehot_encode(onehot_vec_t'(tail_hit)));
   assign alloc_elder_done = |(tail_hit & done_vec);
   assign alloc_elder_sent = |(tail_hit & (counts_sent | first_take_vec));
 
@@ -355,9 +335,21 @@ module clb_wr_trk
 
   // Send the data of the oldest granted line first. CompAcks leave in age order, so a younger
   // line's data only delays the acknowledge that the whole chain waits on.
-  assign dsend_vec     = dsend_held_r ? decode(1'b1, dsend_held_idx_r) : pick_oldest[PICK_DSEND];
-  assign o_dsend_valid = i_rst_n && (dsend_held_r || (|dsend_r));
-  assign o_dsend_idx   = encode(dsend_vec);
+  clb_wr_rr #(
+    .NUM       (NUM_WR),
+    .GIVEN_PICK(1'b1)
+  ) u_dsend (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_req   (dsend_r),
+    .i_pick  (pick_oldest[PICK_DSEND]),
+    .i_enable(1'b1),
+    .o_valid (o_dsend_valid),
+    .i_ready (i_dsend_ready),
+    .o_grant (dsend_vec),
+    .o_idx   (o_dsend_idx),
+    .o_held  (dsend_held)
+  );
 
   always_comb begin
     o_dsend_dbid = '0;
@@ -367,19 +359,6 @@ module clb_wr_trk
   end
 
   assign dsend_take_vec = dsend_vec & {NUM_WR{o_dsend_valid && i_dsend_ready}};
-
-  // Keep an offer that is not taken
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dsend_held_r     <= 1'b0;
-      dsend_held_idx_r <= '0;
-    end else begin
-      dsend_held_r <= o_dsend_valid && !i_dsend_ready;
-      if (o_dsend_valid) begin
-        dsend_held_idx_r <= o_dsend_idx;
-      end
-    end
-  end
 
   // Entry control state
   always_ff @(posedge i_clk) begin
@@ -504,9 +483,9 @@ module clb_wr_trk
   // other tracker free, the line done this cycle is offered next, one cycle before its valid
   // bit would show it free.
   assign free_cand   = ~valid_r;
-  assign free_other  = ~valid_r & ~decode(1'b1, free_idx_r);
-  assign free_first  = free_cand & (~free_cand + 1'b1);
-  assign other_first = free_other & (~free_other + 1'b1);
+  assign free_other  = ~valid_r & ~NUM_WR'(onehot_decode(1'b1, onehot_idx_t'(free_idx_r)));
+  assign free_first  = NUM_WR'(onehot_lowest(onehot_vec_t'(free_cand)));
+  assign other_first = NUM_WR'(onehot_lowest(onehot_vec_t'(free_other)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -514,10 +493,10 @@ module clb_wr_trk
       free_idx_r   <= '0;
     end else if (i_alloc_wr && (|free_other)) begin
       free_valid_r <= 1'b1;
-      free_idx_r   <= encode(other_first);
+      free_idx_r   <= WR_IDX_W'(onehot_encode(onehot_vec_t'(other_first)));
     end else if (!i_alloc_wr && (|free_cand)) begin
       free_valid_r <= 1'b1;
-      free_idx_r   <= encode(free_first);
+      free_idx_r   <= WR_IDX_W'(onehot_encode(onehot_vec_t'(free_first)));
     end else begin
       free_valid_r <= done_valid;
       free_idx_r   <= done_idx;
@@ -533,6 +512,11 @@ module clb_wr_trk
   assign o_busy       = |valid_r;
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (NUM_WR <= ONEHOT_W)
+    else $fatal(1, "NUM_WR must fit the one-hot functions");
+  end
+
   logic [NUM_WR-1:0] resp_vec;
   assign resp_vec = grant_vec | comp_vec | retry_vec;
 
@@ -567,7 +551,7 @@ module clb_wr_trk
   geq_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_geq_vec & (geq_r | ~valid_r)) == '0);
   dsend_held_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dsend_held_r |-> dsend_r[dsend_held_idx_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dsend_held |-> dsend_r[o_dsend_idx]);
   dsend_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_dsend_valid && !i_dsend_ready) |=> (o_dsend_valid && $stable(
