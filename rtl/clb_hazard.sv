@@ -75,7 +75,7 @@ module clb_hazard
 
   // Insert the new write as the youngest of its line
   assign prev_youngest = line_hit & youngest_r;
-  assign insert_vec    = i_alloc_wr ? (NUM_WR'(1) << i_alloc_wr_idx) : '0;
+  assign insert_vec    = NUM_WR'(onehot_decode(i_alloc_wr, onehot_idx_t'(i_alloc_wr_idx)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

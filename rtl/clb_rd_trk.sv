@@ -524,7 +524,7 @@ module clb_rd_trk
     if (!i_rst_n) begin
       wr_live_r <= '0;
     end else begin
-      wr_live_r <= (wr_live_r & ~i_done_vec) | (i_alloc_wr ? (NUM_WR'(1) << i_alloc_wr_idx) : '0);
+      wr_live_r <= (wr_live_r & ~i_done_vec) | NUM_WR'(onehot_decode(i_alloc_wr, onehot_idx_t'(i_alloc_wr_idx)));
     end
   end
 
