@@ -66,6 +66,45 @@ def candidates(path):
     return out
 
 
+def shuffled(pool):
+    """The pool in an order drawn once with shuf."""
+    listing = "\n".join(str(i) for i in range(len(pool)))
+    picks = subprocess.run(["shuf"], input=listing, text=True, capture_output=True, check=True)
+    return [pool[int(i)] for i in picks.stdout.split()]
+
+
+def mutate(text):
+    """The first operator that changes the line, as (label, new text), or None."""
+    code = text.split("//")[0]
+    for label, pattern, new in OPERATORS:
+        if re.search(pattern, code):
+            return label, (re.sub(pattern, new, code, count=1) + text[len(code):]).strip()
+    return None
+
+
+def add_rows(unit, count, kind, table):
+    """Draw further lines of one unit and kind, leaving out lines whose text the table holds."""
+    held = set()
+    for row in open(table).read().split("\n"):
+        fields = row.split("\t")
+        if row and not row.startswith("#") and len(fields) > 7:
+            held.add(fields[7])
+    pool = []
+    for name in UNITS[unit]:
+        for number, text in candidates("rtl/" + name):
+            line_kind = "control" if CONTROL.search(text) else "data"
+            if line_kind == kind and text.strip() not in held:
+                pool.append((name, number, text))
+    rows = []
+    for name, number, text in shuffled(pool):
+        if len(rows) == count:
+            break
+        fault = mutate(text)
+        if fault:
+            rows.append((unit, name, number, kind, fault[0], text.strip(), fault[1]))
+    return rows
+
+
 def main():
     rows = []
     control_left = len(UNITS) * PER_UNIT // 2
@@ -112,4 +151,9 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    # draw.py UNIT COUNT KIND TABLE adds rows to an existing table; with no arguments it draws anew
+    if len(sys.argv) == 5:
+        for added in add_rows(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]):
+            print("\t".join(str(field) for field in added))
+    else:
+        main()
