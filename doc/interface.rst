@@ -364,7 +364,10 @@ Write flow
    error bit set the burst returns SLVERR. Whether the home kept the data is up to the home.
 5. The bridge sends CompAck with the dbid once the write has its Comp and every older write of its
    chain has been acknowledged or has completed as a failing line. The CompAck always comes after all
-   the line's data.
+   the line's data. From the later of these two events the CompAck is sent within 4 cycles, not
+   counting cycles in which the bridge holds no TXRSP credit or sends another CompAck. Failing lines
+   of other chains never add to this wait, because a failing line finishes only in a cycle in which
+   no CompAck is offered.
 
 Retry and credit grants
 ~~~~~~~~~~~~~~~~~~~~~~~

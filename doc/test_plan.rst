@@ -189,6 +189,8 @@ Other features
      - ``link_same_line_chain``, ``link_same_line_chains``
    * - CompAck order and BRESP order per ID
      - ``test_b_order``, ``test_retry_order``, ``link_inorder_send``, ``link_retry_no_block``
+   * - CompAck wait bound with failing lines of another chain finishing
+     - ``link_ack_beside_failing``
    * - Unexpected link responses and LINK_ERR
      - ``test_link_err``
    * - Registers, reset values and the C header

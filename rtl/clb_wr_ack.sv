@@ -34,7 +34,6 @@ module clb_wr_ack
   output logic                o_done_last
 );
 
-  logic                fail_any;
   logic                ack_held;
   logic [NUM_WR-1:0]   ack_grant;
   logic [WR_IDX_W-1:0] ack_idx;
@@ -44,9 +43,9 @@ module clb_wr_ack
   logic [WR_IDX_W-1:0] fail_idx;
   logic                fail_held;
 
-  assign fail_any = |i_fail_req;
-
-  // A failing line finishes without the link, so it goes first unless a CompAck is already offered
+  // CompAcks go first, so a stream of failing lines never delays the chains that wait on the home.
+  // A failing line finishes in a cycle with no CompAck offered. Write lines are split at most one
+  // every two cycles, so CompAcks cannot keep it waiting for long.
   clb_wr_rr #(
     .NUM(NUM_WR)
   ) u_ack_rr (
@@ -54,7 +53,7 @@ module clb_wr_ack
     .i_rst_n (i_rst_n),
     .i_req   (i_ack_req),
     .i_pick  ('0),
-    .i_enable(!fail_any),
+    .i_enable(1'b1),
     .o_valid (o_ack_valid),
     .i_ready (i_ack_ready),
     .o_grant (ack_grant),
@@ -69,7 +68,7 @@ module clb_wr_ack
     .i_rst_n (i_rst_n),
     .i_req   (i_fail_req),
     .i_pick  ('0),
-    .i_enable(!ack_held),
+    .i_enable(!o_ack_valid),
     .o_valid (fail_valid),
     .i_ready (1'b1),
     .o_grant (fail_grant),
@@ -105,6 +104,10 @@ module clb_wr_ack
 `ifndef SYNTHESIS
   ack_fail_exclusive_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ack_valid && fail_valid));
+  fail_behind_ack_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((|i_fail_req) && !fail_valid) |-> o_ack_valid);
+  ack_held_offered_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_held |-> o_ack_valid);
   fail_never_held_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fail_held);
   done_onehot_a :

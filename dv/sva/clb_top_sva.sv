@@ -211,7 +211,6 @@ module clb_top_sva
     rburst_t rentry;
     int hit;
     int b_burst;
-    bit fail_in_flight;
 
     req_unmatched_r <= 0;
     req_tag_bad_r   <= 0;
@@ -384,17 +383,14 @@ module clb_top_sva
       end
 
       // Time from the later of Comp and the elders' CompAcks to its own CompAck. Only cycles with a TXRSP
-      // credit and no other CompAck count. A failing line finishes ahead of every CompAck, so cycles with a
-      // failing line in flight do not count either.
-      fail_in_flight = 0;
-      foreach (wlines[n]) if (!wlines[n].pass_known) fail_in_flight = 1;
+      // credit and no other CompAck count.
       for (int n = 0; n < wlines.size(); n++) begin
         bit elders_done;
         elders_done = wlines[n].mode_known;
         for (int m = 0; m < n; m++) begin
           if ((wlines[n].strong_mode || (wlines[m].id == wlines[n].id)) && !wlines[m].acked) elders_done = 0;
         end
-        if (wlines[n].comp && !wlines[n].acked && elders_done && (txrsp_credits > 0) && !o_txrsp_valid && !fail_in_flight) begin
+        if (wlines[n].comp && !wlines[n].acked && elders_done && (txrsp_credits > 0) && !o_txrsp_valid) begin
           wlines[n].wait_cycles++;
           if (wlines[n].wait_cycles > ACK_BOUND) ack_late_r <= 1;
           if (wlines[n].wait_cycles > ack_wait_max) ack_wait_max = wlines[n].wait_cycles;

@@ -559,6 +559,104 @@
     wait_idle();
   endtask
 
+  // CompAck wait of one watched write, counted at the link ports as the interface specifies it:
+  // cycles from its Comp to its CompAck in which the bridge holds a TXRSP credit and sends no other CompAck
+  localparam int LINK_ACK_BOUND = 4;
+
+  bit            link_watch_on;
+  bit [7:0]      link_watch_txn;
+  longint        link_watch_comp;
+  int            link_watch_wait;
+  bit [7:0]      link_dbid_txn[256];
+  longint        link_txn_ack[256];
+  int            link_txrsp_credits;
+  longint        link_b_at[256];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_txrsp_credits <= 0;
+    end else begin
+      for (int l = 0; l < RSP_LANES; l++) begin
+        if (rxrsp_valid[l] && rxrsp[l].kind == RSP_WRITE_GRANT) begin
+          link_dbid_txn[rxrsp[l].dbid] = rxrsp[l].txn_id;
+          link_txn_ack[rxrsp[l].txn_id] = -1;
+        end
+        if (rxrsp_valid[l] && rxrsp[l].kind == RSP_COMP && link_watch_on && rxrsp[l].txn_id == link_watch_txn)
+          link_watch_comp = cycle;
+      end
+      if (txrsp_valid) link_txn_ack[link_dbid_txn[txrsp.dbid]] = cycle;
+      if (link_watch_on && link_watch_comp >= 0 && link_txn_ack[link_watch_txn] < 0 && link_txrsp_credits > 0 &&
+          !txrsp_valid)
+        link_watch_wait++;
+      if (bvalid && bready) link_b_at[bid] = cycle;
+      link_txrsp_credits <= link_txrsp_credits + int'(txrsp_lcrd) - int'(txrsp_valid);
+    end
+  end
+
+  // Transaction of the first request of a line, 255 when absent
+  function automatic bit [7:0] link_req_txn(bit [39:0] addr);
+    foreach (u_home.req_log[i])
+      if (u_home.req_log[i].line == link_line(addr) && u_home.req_log[i].allow_retry) return u_home.req_log[i].txn_id;
+    return 8'hFF;
+  endfunction
+
+  // A write of another chain gets its Comp while a stream of failing lines finishes, and its CompAck must
+  // still leave within the bound. The failing lines wait behind a retried elder, so all of them become
+  // ready together once that elder's CompAck is sent.
+  task automatic link_ack_beside_failing();
+    bit [39:0] elder;
+    bit [39:0] fail_base;
+    bit [39:0] other;
+    int fail_lines;
+    bit [7:0] elder_txn;
+    bit [7:0] other_txn;
+    longint elder_ack;
+    link_home_default();
+    u_home.set_grant_latency(10, 10);
+    u_home.set_comp_latency(2, 2);
+    fail_lines = NUM_WR / 2;
+    elder = link_addr(100);
+    fail_base = link_addr(128);
+    other = link_addr(104);
+    link_region(0, fail_base, 40'(fail_lines) * 40'd64, 32'h0000_FF03);
+    link_commit(1'b0);
+    u_home.force_retry(elder, 1, 150);
+    link_watch_on = 1'b0;
+    link_watch_comp = -1;
+    link_watch_wait = 0;
+    link_b_at[2] = -1;
+    $display("[%0d] link: id 2 writes one line, retried, then %0d lines that fail the check", cycle, fail_lines);
+    link_write(8'h02, elder, 1);
+    link_write(8'h02, fail_base, fail_lines, 3'b010);
+
+    // Start the other chain as the elder is re-sent, so its Comp meets the failing stream
+    while (link_req_cycle(elder, 0) < 0) @(posedge clk);
+    $display("[%0d] link: elder re-sent, id 3 writes one line", cycle);
+    link_write(8'h03, other, 1);
+    while (link_req_cycle(other, 1) < 0) @(posedge clk);
+    other_txn = link_req_txn(other);
+    elder_txn = link_req_txn(elder);
+    link_watch_txn = other_txn;
+    link_watch_on = 1'b1;
+    wait_idle();
+    link_watch_on = 1'b0;
+
+    // The failing lines must still have been finishing when the Comp arrived
+    elder_ack = link_txn_ack[elder_txn];
+    $display("[%0d] link: elder CompAck at %0d, other Comp at %0d and CompAck at %0d, failing burst B at %0d", cycle,
+             elder_ack, link_watch_comp, link_txn_ack[other_txn], link_b_at[2]);
+    if (link_watch_comp < 0 || link_txn_ack[other_txn] < 0 || elder_ack < 0 || link_b_at[2] < 0)
+      tb_error("a Comp, CompAck or B response of the scenario never happened");
+    else if (!(elder_ack < link_watch_comp && link_txn_ack[other_txn] < link_b_at[2]))
+      tb_error("the Comp of the other chain did not arrive while the failing lines were finishing");
+    if (link_watch_wait > LINK_ACK_BOUND)
+      tb_error($sformatf("CompAck of the other chain waited %0d cycles with credit, bound %0d", link_watch_wait,
+                         LINK_ACK_BOUND));
+    else
+      $display("[%0d] link: CompAck of the other chain waited %0d cycles with credit, bound %0d", cycle,
+               link_watch_wait, LINK_ACK_BOUND);
+  endtask
+
   // Ordered write bandwidth: one ID in strong mode with 5% retries
   task automatic perf_write_bw();
     real ratio;
@@ -665,6 +763,7 @@
       "link_dual_lane_rsp":      link_dual_lane_rsp();
       "link_mode_change_mid_burst": link_mode_change_mid_burst();
       "link_retry_no_block":     link_retry_no_block();
+      "link_ack_beside_failing": link_ack_beside_failing();
       "perf_read_bw":            perf_read_bw();
       "perf_write_bw":           perf_write_bw();
       "perf_duplex":             perf_duplex();
