@@ -106,6 +106,7 @@ module clb_axi_req
   // Acceptance
   logic                   accept_en_r;
   logic [AW_SEQ_W-1:0]    aw_count_r;
+  logic [AW_SEQ_W-1:0]    aw_count_nxt;
   logic                   aw_fire;
   logic                   ar_fire;
   logic [AW_SEQ_W-1:0]    ar_stamp;
@@ -202,14 +203,18 @@ module clb_axi_req
   assign aw_fire   = i_awvalid && o_awready;
   assign ar_fire   = i_arvalid && o_arready;
 
-  // Count an AW of the same cycle as older than the AR
-  assign ar_stamp = aw_count_r + AW_SEQ_W'(aw_fire);
+  assign aw_count_nxt = aw_count_r + AW_SEQ_W'(aw_fire);
 
+  // Count an AW of the same cycle as older than the AR
+  assign ar_stamp = aw_count_nxt;
+
+  // Load every cycle out of reset. The AW handshake is low in reset, so as an enable it would make the
+  // two branches exclusive, and the equivalence reference would hold an x for neither.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_count_r <= '0;
-    end else if (aw_fire) begin
-      aw_count_r <= aw_count_r + AW_SEQ_W'(1);
+    end else begin
+      aw_count_r <= aw_count_nxt;
     end
   end
 

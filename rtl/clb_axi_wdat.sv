@@ -84,8 +84,10 @@ module clb_axi_wdat
 
   // Beat walk
   logic                   started_r;
+  logic                   started_nxt;
   logic [AW_ADDR_W-1:0]   beat_addr_r;
   logic [LEN_W-1:0]       beat_cnt_r;
+  logic [LEN_W-1:0]       beat_cnt_nxt;
   logic [AW_ADDR_W-1:0]   cur_addr;
   logic [AW_ADDR_W-1:0]   next_addr;
   logic                   burst_last;
@@ -99,6 +101,7 @@ module clb_axi_wdat
   logic [STRB_W-1:0]      beat_mask;
   logic [STRB_W-1:0]      beat_strb;
   logic                   line_open_r;
+  logic                   line_open_nxt;
   logic [LINE_W-1:0]      asm_data_r;
   logic [LINE_STRB_W-1:0] asm_strb_r;
   logic [LINE_W-1:0]      merged_data;
@@ -184,18 +187,18 @@ module clb_axi_wdat
   assign beat_fire = i_wvalid && o_wready;
   assign burst_pop = beat_fire && burst_last;
 
+  // Load every cycle out of reset. A W beat is never taken in reset, so as an enable it would make the
+  // two branches exclusive, and the equivalence reference would hold an x for neither.
+  assign started_nxt  = beat_fire ? !burst_last : started_r;
+  assign beat_cnt_nxt = !beat_fire ? beat_cnt_r : burst_last ? '0 : beat_cnt_r + LEN_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r  <= 1'b0;
       beat_cnt_r <= '0;
-    end else if (beat_fire) begin
-      if (burst_last) begin
-        started_r  <= 1'b0;
-        beat_cnt_r <= '0;
-      end else begin
-        started_r  <= 1'b1;
-        beat_cnt_r <= beat_cnt_r + LEN_W'(1);
-      end
+    end else begin
+      started_r  <= started_nxt;
+      beat_cnt_r <= beat_cnt_nxt;
     end
   end
 
@@ -237,11 +240,13 @@ module clb_axi_wdat
     end
   end
 
+  assign line_open_nxt = beat_fire ? !line_close : line_open_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_open_r <= 1'b0;
-    end else if (beat_fire) begin
-      line_open_r <= !line_close;
+    end else begin
+      line_open_r <= line_open_nxt;
     end
   end
 
@@ -318,10 +323,8 @@ module clb_axi_wdat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_first_r <= 1'b0;
-    end else if (write_grant) begin
-      read_first_r <= 1'b1;
-    end else if (read_grant) begin
-      read_first_r <= 1'b0;
+    end else if (write_grant || read_grant) begin
+      read_first_r <= write_grant;
     end
   end
 

@@ -34,10 +34,8 @@ module clb_wr_age #(
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           older_r[tri_pos(i, j)] <= 1'b0;
-        end else if (i_alloc && (i_alloc_idx == WR_IDX_W'(j))) begin
-          older_r[tri_pos(i, j)] <= 1'b1;
-        end else if (i_alloc && (i_alloc_idx == WR_IDX_W'(i))) begin
-          older_r[tri_pos(i, j)] <= 1'b0;
+        end else if (i_alloc && ((i_alloc_idx == WR_IDX_W'(i)) || (i_alloc_idx == WR_IDX_W'(j)))) begin
+          older_r[tri_pos(i, j)] <= (i_alloc_idx == WR_IDX_W'(j));
         end
       end
     end
