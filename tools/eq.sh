@@ -47,13 +47,12 @@ gatesyn ref --top clb_top "${lib_words[@]}" --blackbox fakeram7_64x256 "${g_word
 # Show the findings that bear on the proof, leaving out the names in use
 grep -v -E '^(wire|memory|module|file|box) ' "$work/in/ref.found" | sed 's/^/eq: finding: /' || true
 
-# An x of the reference, such as a read past the end of an array, may be any value in the netlist, so
-# findings of x, undriven nets or case pragmas call for golden_x dont_care, as gatesyn ref advises
-golden_x=free
+# Prove with golden_x free, so the netlist must agree whatever an x of the reference holds. An x, an
+# undriven net or a case pragma in the findings can then only fail the proof, never pass it wrongly.
 if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$work/in/ref.found"; then
-  golden_x=dont_care
+  echo "eq: the findings name an x, an undriven net or a case pragma, which the strict proof may not close"
 fi
-echo "eq: golden_x $golden_x"
+echo "eq: golden_x free"
 
 # Write the job
 lib_list=$(printf "'%s', " "${libs[@]}")
@@ -65,7 +64,7 @@ verilog_design1_top: 'clb_top'
 verilog_design2_top: 'clb_top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
