@@ -1150,6 +1150,8 @@ package clb_ref_pkg;
                               bit [31:0] info, bit irq);
       int count_min;
       int count_max;
+      int count_lo;
+      int count_hi;
       bit found;
       count_max = faults.size();
       count_min = faults.size() - fault_maybe;
@@ -1162,10 +1164,13 @@ package clb_ref_pkg;
         err($sformatf("FAULT_STATUS.VALID clear after %0d failing lines", count_min));
         return;
       end
-      if (int'(status[31:16]) < (count_min > 0 ? count_min - 1 : 0) ||
-          int'(status[31:16]) > (count_max - 1 > 'hFFFF ? 'hFFFF : count_max - 1))
-        err($sformatf("FAULT_STATUS.COUNT %0d, expected %0d to %0d", status[31:16], count_min - 1,
-                      count_max - 1));
+      // COUNT saturates, so both bounds stop at 0xFFFF
+      count_lo = (count_min > 0) ? count_min - 1 : 0;
+      count_hi = count_max - 1;
+      if (count_lo > 'hFFFF) count_lo = 'hFFFF;
+      if (count_hi > 'hFFFF) count_hi = 'hFFFF;
+      if (int'(status[31:16]) < count_lo || int'(status[31:16]) > count_hi)
+        err($sformatf("FAULT_STATUS.COUNT %0d, expected %0d to %0d", status[31:16], count_lo, count_hi));
       found = 0;
       foreach (faults[i]) begin
         clb_line l;
