@@ -173,6 +173,7 @@ module clb_home
   logic [ADDR_W-1:0] err_lo[2];
   logic [ADDR_W-1:0] err_hi[2];
   bit        verbose;
+  bit        read_retry_pairs;
   forced_retry_t forced_q[$];
 
   // Logs
@@ -213,6 +214,7 @@ module clb_home
   int            stat_retries;
   int            stat_forced_full;
   int            stat_dual_rsp;
+  int            stat_read_retry_pairs;
 
   // Injected responses, sent outside the bookkeeping of the home
   rxrsp_t        inject_q[$];
@@ -273,6 +275,11 @@ module clb_home
   // Send the flits of the next two ready reads alternately, which breaks the link protocol
   function automatic void interleave_reads(int pairs);
     interleave_left = pairs;
+  endfunction
+
+  // Let two read Retries share a cycle, the older on lane 0, as the interface allows
+  function automatic void set_read_retry_pairs(bit on);
+    read_retry_pairs = on;
   endfunction
 
   function automatic void set_verbose(bit on);
@@ -602,7 +609,7 @@ module clb_home
     due = cycle + longint'(urange(retry_min, retry_max));
     foreach (rsp_q[i]) begin
       if (rsp_q[i].rsp.kind == RSP_RETRY && rsp_q[i].rsp.cls == cls && rsp_q[i].due >= due)
-        due = rsp_q[i].due + 1;
+        due = rsp_q[i].due + ((read_retry_pairs && !is_write) ? 0 : 1);
     end
     owed.id = owed_next_id++;
     owed.cls = cls;
@@ -754,6 +761,7 @@ module clb_home
                                          output logic [RSP_LANES-1:0] injected);
     int lanes[$];
     bit read_retry_sent;
+    int read_retry_lane;
     bit retry_blocked[2];
     int sent;
     valid = '0;
@@ -795,11 +803,11 @@ module clb_home
       entry = rsp_q[i];
       ok = (entry.due <= cycle);
 
-      // Retries of one class leave in request order. Never two read Retries in one cycle, because the
-      // lanes have no order and the read retried first takes the next read credit.
+      // Retries of one class leave in request order. Two read Retries share a cycle only when enabled
+      // and the older one took lane 0, because the read on lane 0 takes the next read credit.
       if (entry.rsp.kind == RSP_RETRY) begin
         if (retry_blocked[entry.rsp.cls]) ok = 0;
-        if (entry.rsp.cls == CLASS_READ && read_retry_sent) ok = 0;
+        if (entry.rsp.cls == CLASS_READ && read_retry_sent && !(read_retry_pairs && read_retry_lane == 0)) ok = 0;
         if (!ok) retry_blocked[entry.rsp.cls] = 1;
       end
       if (!ok) continue;
@@ -822,7 +830,11 @@ module clb_home
                  entry.rsp.kind.name(), entry.rsp.cls, entry.rsp.txn_id, entry.rsp.dbid, entry.rsp.err);
       case (entry.rsp.kind)
         RSP_RETRY: begin
-          if (entry.rsp.cls == CLASS_READ) read_retry_sent = 1;
+          if (entry.rsp.cls == CLASS_READ) begin
+            if (read_retry_sent) stat_read_retry_pairs++;
+            read_retry_sent = 1;
+            read_retry_lane = lane;
+          end
           oi = find_owed(entry.owed_id);
           owed_q[oi].retry_sent = 1;
           owed_q[oi].retry_cycle = cycle;

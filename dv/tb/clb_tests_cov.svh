@@ -118,6 +118,61 @@
     wait_idle();
   endtask
 
+  // The same reads with two read Retries allowed in one cycle, the older on lane 0
+  task automatic cov_read_retry_same_cycle();
+    u_home.set_trackers(32);
+    u_home.set_grant_latency(5, 20);
+    u_home.set_comp_latency(1, 4);
+    u_home.set_retry(60, 1, 2, 2, 8);
+    u_home.set_read_retry_pairs(1'b1);
+    $display("[%0d] cov: 300 reads, 60%% retried, two read Retries allowed in one cycle", cycle);
+    for (int n = 0; n < 300; n++) read_lines(8'(n % 8), COV_BASE + 40'h70_0000 + 40'(n) * 40'h40, 1, PROT_SEC, 6'h0);
+    wait_idle();
+    u_home.set_read_retry_pairs(1'b0);
+    $display("[%0d] cov: %0d cycles carried two read Retries", cycle, u_home.stat_read_retry_pairs);
+    if (u_home.stat_read_retry_pairs == 0) tb_error("no cycle carried two read Retries");
+  endtask
+
+  // Enough failing lines to saturate FAULT_STATUS.COUNT. FIXED bursts of 16 one-byte beats make one
+  // line each beat, and reads and writes run side by side to use both splitters.
+  task automatic cov_fault_count_saturate();
+    bit [39:0] base;
+    bit [31:0] status;
+    int bursts;
+    longint faults;
+    longint expected;
+    base = COV_BASE + 40'h80_0000;
+    bursts = 2060;
+    u_home.set_trackers(32);
+    home_fast();
+    set_gaps(0, 0, 0);
+    set_backpressure(0, 0);
+    set_region(0, base, 40'h1000, attr(1, 1, 0, 8'hFF));
+    commit();
+    $display("[%0d] cov: %0d non-secure FIXED reads and writes of 16 beats to a secure region", cycle, bursts);
+    for (int n = 0; n < bursts; n++) begin
+      bit [DATA_W-1:0] data[$];
+      bit [STRB_W-1:0] strb[$];
+      for (int k = 0; k < 16; k++) begin
+        data.push_back(DATA_W'(n * 16 + k));
+        strb.push_back(STRB_W'(1));
+      end
+      axi_read(8'(n % 4), base + 40'((n % 32) * 64), 15, 0, 0, PROT_NS, user(1, 0));
+      axi_write(8'(4 + n % 4), base + 40'((n % 32) * 64 + 32), 15, 0, 0, PROT_NS, user(2, 0), data, strb);
+    end
+    wait_idle();
+
+    // COUNT holds the later faults and stops at 0xFFFF
+    reg_read(12'h020, status);
+    faults = model.faults.size();
+    expected = (faults - 1 > 64'hFFFF) ? 64'hFFFF : faults - 1;
+    $display("[%0d] cov: %0d failing lines, FAULT_STATUS %08h, expected COUNT %0d", cycle, faults, status,
+             expected);
+    if (faults - 1 <= 64'hFFFF) tb_error($sformatf("only %0d failing lines, too few to saturate COUNT", faults));
+    if (!status[0] || longint'(status[31:16]) != expected)
+      tb_error($sformatf("FAULT_STATUS %08h, expected VALID and COUNT %0d", status, expected));
+  endtask
+
   task automatic run_cov_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -126,6 +181,8 @@
       "cov_oldest_retried_late": cov_oldest_retried_late();
       "cov_wrap_regions": cov_wrap_regions();
       "cov_read_retry_pairs": cov_read_retry_pairs();
+      "cov_read_retry_same_cycle": cov_read_retry_same_cycle();
+      "cov_fault_count_saturate": cov_fault_count_saturate();
       default: found = 1'b0;
     endcase
   endtask

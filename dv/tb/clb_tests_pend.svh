@@ -1010,6 +1010,64 @@
     end
   endtask
 
+  // FIXED write of full beats, one line request a beat, so that its W data keeps up with its split
+  task automatic pend_fixed_write(input bit [7:0] id, input bit [39:0] addr, input int beats, output int handle);
+    bit [DATA_W-1:0] d[$];
+    bit [STRB_W-1:0] st[$];
+    for (int n = 0; n < beats; n++) begin
+      bit [DATA_W-1:0] v;
+      for (int i = 0; i < DATA_W / 32; i++) v[32*i+:32] = $urandom;
+      d.push_back(v);
+      st.push_back('1);
+    end
+    pend_axi_write(id, addr, beats - 1, MAX_SIZE, 0, PROT_SEC, user(0, 0), d, st, u_axi.WAIT_NONE);
+    handle = u_axi.last_write();
+  endtask
+
+  // A pending read whose check falls due while a commit stops reads. The check must wait for the end of
+  // the commit. The commit start is swept over the end of the split of the write that the reads wait
+  // for, and the internal probe tells when the check was held. The commit leaves the table as it is, so
+  // the model predicts the same result either way.
+  bit pend_check_held;
+
+`ifndef CLB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_rd_trk.u_pend.pend_chk_valid_r && u_dut.u_rd_trk.u_pend.i_stop_rd)
+      pend_check_held <= 1'b1;
+  end
+`endif
+
+  task automatic test_pend_check_held_by_commit();
+    bit [39:0] base;
+    int beats;
+    int reads;
+    int held;
+    int w;
+    int h;
+    beats = 16;
+    reads = 8;
+    held = 0;
+    home_fast();
+    set_strong(1);
+    for (int d = 0; d < 32 && held < 3; d++) begin
+      base = 40'h00_5400_0000 + 40'(d) * 40'h1000;
+      pend_check_held = 1'b0;
+      pend_fixed_write(8'h01, base, beats, w);
+      pend_wait_aw(w, 500, "write");
+      for (int k = 0; k < reads; k++) pend_read(8'(8'h20 + k), base, 1, user(0, 0), PROT_SEC, h);
+      repeat (d) @(posedge clk);
+      reg_write(12'h00C, 32'h1);
+      pend_wait_commit(20000, "COMMIT beside the split");
+      pend_wait_idle(20000, "write and its reads");
+      if (pend_check_held) held++;
+      $display("[%0d] pend: COMMIT %0d cycles after the AW, pending check %s", cycle, d,
+               pend_check_held ? "held by the commit" : "not held");
+    end
+`ifndef CLB_NETLIST
+    if (held == 0) tb_error("no pending read check fell due while the commit stopped reads");
+`endif
+  endtask
+
   task automatic run_pend_test(input string name, output bit found);
     found = 1;
     pend_active = 1'b1;
@@ -1025,6 +1083,7 @@
       "test_pend_unrelated_write_waits_read": test_pend_unrelated_write_waits_read();
       "test_pend_seq_wrap": test_pend_seq_wrap();
       "test_pend_held_reads_one_free": test_pend_held_reads_one_free();
+      "test_pend_check_held_by_commit": test_pend_check_held_by_commit();
       "test_random_strong_w_after_r": test_random_strong_w_after_r(400, NUM_RD / 2);
       "test_random_strong_w_after_r_tight": test_random_strong_w_after_r(400, NUM_RD - 7);
       default: begin
