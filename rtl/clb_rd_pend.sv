@@ -48,7 +48,7 @@ module clb_rd_pend
   output logic [TAG_W-1:0]       o_chk_tag,
   output logic                   o_chk_nonsecure,
 
-  // Reads not yet offered for their check
+  // Reads whose check is still to come
   output logic [NUM_RD-1:0]      o_unchecked,
   output logic                   o_pend_any
 );
