@@ -1,0 +1,400 @@
+// Write tracker proof harness
+
+module clb_proof_wr_trk
+  import clb_pkg::*;
+  import clb_link_pkg::*;
+#(
+  parameter int NUM_WR = 4,
+  parameter int NUM_IDS = 2,
+  parameter int CHK_BOUND = 4,
+  parameter int DATA_BOUND = 4,
+  parameter int HOME_BOUND = 4,
+  parameter int READY_BOUND = 2,
+  parameter int ACK_BOUND = 8,
+  parameter int DONE_BOUND = 64,
+  parameter bit FAIR = 1'b0,
+  localparam int WR_IDX_W = $clog2(NUM_WR),
+  localparam int CNT_W = 8
+) (
+  input logic                   i_clk,
+  input logic                   i_rst_n,
+  input logic                   i_strong,
+  input logic                   i_alloc_wr,
+  input line_desc_t             i_alloc_desc,
+  input logic                   i_hold_valid,
+  input logic [WR_IDX_W-1:0]    i_hold_idx,
+  input logic                   i_chk_valid,
+  input logic [WR_IDX_W-1:0]    i_chk_idx,
+  input logic                   i_chk_pass,
+  input logic                   i_chk_snoop,
+  input logic                   i_wdata_valid,
+  input logic [WR_IDX_W-1:0]    i_wdata_idx,
+  input logic                   i_wdata_full,
+  input logic                   i_req_ready,
+  input logic                   i_credit_avail,
+  input logic [RSP_LANES-1:0]   i_rsp_valid,
+  input rxrsp_t [RSP_LANES-1:0] i_rsp,
+  input logic                   i_dsend_ready,
+  input logic                   i_ack_ready
+);
+
+  // Home tracker states seen at the tracker ports
+  localparam logic [2:0] H_IDLE = 3'd0;
+  localparam logic [2:0] H_REQ = 3'd1;
+  localparam logic [2:0] H_RETRIED = 3'd2;
+  localparam logic [2:0] H_GRANTED = 3'd3;
+  localparam logic [2:0] H_COMPED = 3'd4;
+
+  logic                   o_free_valid;
+  logic [WR_IDX_W-1:0]    o_free_idx;
+  logic                   o_req_valid;
+  txreq_t                 o_req;
+  logic                   o_req_resend;
+  logic                   o_dsend_valid;
+  logic [WR_IDX_W-1:0]    o_dsend_idx;
+  logic [DBID_W-1:0]      o_dsend_dbid;
+  logic                   o_ack_valid;
+  txrsp_t                 o_ack;
+  logic                   o_wdone_valid;
+  logic [BT_IDX_W-1:0]    o_wdone_bt_idx;
+  logic                   o_wdone_err;
+  logic                   o_wdone_last;
+  logic [NUM_WR-1:0]      o_geq_vec;
+  logic [NUM_WR-1:0]      o_done_vec;
+  logic                   o_wait_data;
+  logic                   o_unaccepted;
+  logic                   o_busy;
+  logic                   o_unexpected;
+
+  clb_wr_trk #(
+    .NUM_WR(NUM_WR)
+  ) u_dut (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_strong      (i_strong),
+    .o_free_valid  (o_free_valid),
+    .o_free_idx    (o_free_idx),
+    .i_alloc_wr    (i_alloc_wr),
+    .i_alloc_wr_idx(o_free_idx),
+    .i_alloc_desc  (i_alloc_desc),
+    .i_hold_valid  (i_hold_valid),
+    .i_hold_idx    (i_hold_idx),
+    .i_chk_valid   (i_chk_valid),
+    .i_chk_idx     (i_chk_idx),
+    .i_chk_pass    (i_chk_pass),
+    .i_chk_snoop   (i_chk_snoop),
+    .i_wdata_valid (i_wdata_valid),
+    .i_wdata_idx   (i_wdata_idx),
+    .i_wdata_full  (i_wdata_full),
+    .o_req_valid   (o_req_valid),
+    .i_req_ready   (i_req_ready),
+    .o_req         (o_req),
+    .o_req_resend  (o_req_resend),
+    .i_credit_avail(i_credit_avail),
+    .i_rsp_valid   (i_rsp_valid),
+    .i_rsp         (i_rsp),
+    .o_dsend_valid (o_dsend_valid),
+    .i_dsend_ready (i_dsend_ready),
+    .o_dsend_idx   (o_dsend_idx),
+    .o_dsend_dbid  (o_dsend_dbid),
+    .o_ack_valid   (o_ack_valid),
+    .i_ack_ready   (i_ack_ready),
+    .o_ack         (o_ack),
+    .o_wdone_valid (o_wdone_valid),
+    .o_wdone_bt_idx(o_wdone_bt_idx),
+    .o_wdone_err   (o_wdone_err),
+    .o_wdone_last  (o_wdone_last),
+    .o_geq_vec     (o_geq_vec),
+    .o_done_vec    (o_done_vec),
+    .o_wait_data   (o_wait_data),
+    .o_unaccepted  (o_unaccepted),
+    .o_busy        (o_busy),
+    .o_unexpected  (o_unexpected)
+  );
+
+  // Reset in the first cycle only
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    else assume (i_rst_n);
+  end
+
+  // Port events
+  logic [NUM_WR-1:0] alloc_vec;
+  logic [NUM_WR-1:0] chk_vec;
+  logic [NUM_WR-1:0] wdata_vec;
+  logic [NUM_WR-1:0] req_take_vec;
+  logic [NUM_WR-1:0] req_vec;
+  logic [NUM_WR-1:0] dsend_vec;
+  logic [NUM_WR-1:0] dsend_take_vec;
+  logic              ack_take;
+  logic [WR_IDX_W-1:0] req_idx;
+
+  assign req_idx = o_req.txn_id[WR_IDX_W-1:0];
+  assign ack_take = o_ack_valid && i_ack_ready;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      alloc_vec[t]      = i_alloc_wr && (o_free_idx == WR_IDX_W'(t));
+      chk_vec[t]        = i_chk_valid && (i_chk_idx == WR_IDX_W'(t));
+      wdata_vec[t]      = i_wdata_valid && (i_wdata_idx == WR_IDX_W'(t));
+      req_vec[t]        = o_req_valid && (req_idx == WR_IDX_W'(t));
+      req_take_vec[t]   = req_vec[t] && i_req_ready;
+      dsend_vec[t]      = o_dsend_valid && (o_dsend_idx == WR_IDX_W'(t));
+      dsend_take_vec[t] = dsend_vec[t] && i_dsend_ready;
+    end
+  end
+
+  // Shadow of each tracker, built from port events only
+  logic [NUM_WR-1:0]             busy_r;
+  logic [NUM_WR-1:0]             id_r;
+  logic [NUM_WR-1:0][NUM_WR-1:0] elders_r;
+  logic [NUM_WR-1:0]             had_elders_r;
+  logic [NUM_WR-1:0]             checked_r;
+  logic [NUM_WR-1:0]             failed_r;
+  logic [NUM_WR-1:0]             data_r;
+  logic [NUM_WR-1:0]             geq_r;
+  logic [NUM_WR-1:0][2:0]        home_r;
+  logic [NUM_WR-1:0]             allow_r;
+  logic [NUM_WR-1:0]             sent_data_r;
+  logic [NUM_WR-1:0][DBID_W-1:0] dbid_r;
+  logic                          strong_r;
+  logic [NUM_WR-1:0]             chain_now;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      chain_now[t] = busy_r[t] && !o_done_vec[t] && (i_strong || (id_r[t] == i_alloc_desc.id[0]));
+    end
+  end
+
+  // Decode the responses
+  logic [RSP_LANES-1:0][NUM_WR-1:0] lane_vec;
+  logic [NUM_WR-1:0]                grant_vec;
+  logic [NUM_WR-1:0]                retry_vec;
+  logic [NUM_WR-1:0]                comp_vec;
+
+  always_comb begin
+    grant_vec = '0;
+    retry_vec = '0;
+    comp_vec  = '0;
+    for (int l = 0; l < RSP_LANES; l++) begin
+      lane_vec[l] = '0;
+      lane_vec[l][i_rsp[l].txn_id[WR_IDX_W-1:0]] = i_rsp_valid[l];
+      if (i_rsp[l].kind == RSP_WRITE_GRANT) grant_vec = grant_vec | lane_vec[l];
+      if (i_rsp[l].kind == RSP_RETRY) retry_vec = retry_vec | lane_vec[l];
+      if (i_rsp[l].kind == RSP_COMP) comp_vec = comp_vec | lane_vec[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r      <= '0;
+      checked_r   <= '0;
+      failed_r    <= '0;
+      data_r      <= '0;
+      geq_r       <= '0;
+      home_r      <= '0;
+      sent_data_r <= '0;
+      elders_r    <= '0;
+      strong_r    <= i_strong;
+    end else begin
+      strong_r <= i_strong;
+      for (int t = 0; t < NUM_WR; t++) begin
+        for (int e = 0; e < NUM_WR; e++) begin
+          if (o_done_vec[e]) elders_r[t][e] <= 1'b0;
+        end
+        if (alloc_vec[t]) begin
+          busy_r[t]       <= 1'b1;
+          id_r[t]         <= i_alloc_desc.id[0];
+          elders_r[t]     <= chain_now;
+          had_elders_r[t] <= (chain_now != '0);
+          checked_r[t]    <= 1'b0;
+          failed_r[t]     <= 1'b0;
+          data_r[t]       <= wdata_vec[t];
+          geq_r[t]        <= 1'b0;
+          home_r[t]       <= H_IDLE;
+          sent_data_r[t]  <= 1'b0;
+        end else begin
+          if (chk_vec[t]) begin
+            checked_r[t] <= 1'b1;
+            failed_r[t]  <= !i_chk_pass;
+          end
+          if (wdata_vec[t]) data_r[t] <= 1'b1;
+          if (o_geq_vec[t]) geq_r[t] <= 1'b1;
+          if (req_take_vec[t]) begin
+            home_r[t]  <= H_REQ;
+            allow_r[t] <= o_req.allow_retry;
+          end
+          if (retry_vec[t]) home_r[t] <= H_RETRIED;
+          if (grant_vec[t]) home_r[t] <= H_GRANTED;
+          if (comp_vec[t]) home_r[t] <= H_COMPED;
+          if (dsend_take_vec[t]) sent_data_r[t] <= 1'b1;
+          if (o_done_vec[t]) begin
+            busy_r[t] <= 1'b0;
+            home_r[t] <= H_IDLE;
+          end
+        end
+        for (int l = 0; l < RSP_LANES; l++) begin
+          if (lane_vec[l][t] && (i_rsp[l].kind == RSP_WRITE_GRANT)) dbid_r[t] <= i_rsp[l].dbid;
+        end
+      end
+    end
+  end
+
+  // Neighbour behaviour: allocation, same-line holds, check results and line data
+  always_comb begin
+    if (!i_rst_n) begin
+      assume (!i_alloc_wr && !i_chk_valid && !i_wdata_valid && (i_rsp_valid == '0));
+    end
+    if (i_rst_n && (busy_r != '0)) assume (i_strong == strong_r);
+    if (i_alloc_wr) begin
+      assume (o_free_valid);
+      assume (32'(i_alloc_desc.id) < NUM_IDS);
+    end
+    if (i_alloc_wr && i_hold_valid) begin
+      assume (busy_r[i_hold_idx] && !geq_r[i_hold_idx] && !o_geq_vec[i_hold_idx] && !o_done_vec[i_hold_idx]);
+    end
+    if (i_chk_valid) assume (busy_r[i_chk_idx] && !checked_r[i_chk_idx]);
+    if (i_wdata_valid) assume ((busy_r[i_wdata_idx] && !data_r[i_wdata_idx]) || alloc_vec[i_wdata_idx]);
+  end
+
+  // Home behaviour: a legal response for the state of each tracker
+  always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      if (i_rsp_valid[l]) begin
+        assume (i_rsp[l].txn_id[TXN_ID_W-1] && (32'(i_rsp[l].txn_id[TXN_IDX_W-1:0]) < NUM_WR));
+        assume (i_rsp[l].kind != RSP_CREDIT_GRANT);
+        assume (i_rsp[l].cls == CLASS_WRITE);
+      end
+    end
+    if (i_rsp_valid == 2'b11) assume (i_rsp[0].txn_id != i_rsp[1].txn_id);
+    for (int t = 0; t < NUM_WR; t++) begin
+      if (grant_vec[t]) assume (home_r[t] == H_REQ);
+      if (retry_vec[t]) assume ((home_r[t] == H_REQ) && allow_r[t]);
+      if (comp_vec[t]) assume ((home_r[t] == H_GRANTED) && sent_data_r[t]);
+    end
+  end
+
+  // Chain order: a line is done only after every elder in its chain, and a CompAck names it
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+`ifdef CLB_PROOF_WR_ORDER
+      for (int t = 0; t < NUM_WR; t++) begin
+        if (o_done_vec[t]) begin
+          assert (busy_r[t]);
+          assert (elders_r[t] == '0);
+          assert (ack_take ? (home_r[t] == H_COMPED || comp_vec[t]) : failed_r[t]);
+        end
+      end
+      if (ack_take) assert (o_done_vec != '0);
+`ifndef CLB_PROOF_NO_DBID
+      for (int t = 0; t < NUM_WR; t++) begin
+        if (ack_take && o_done_vec[t]) assert (o_ack.dbid == dbid_r[t]);
+      end
+`endif
+      assert ((o_done_vec & (o_done_vec - 1'b1)) == '0);
+`endif
+`ifdef CLB_PROOF_WR_FAIL
+      for (int t = 0; t < NUM_WR; t++) begin
+        if (req_vec[t]) assert (busy_r[t] && ((checked_r[t] && !failed_r[t]) || (chk_vec[t] && i_chk_pass)));
+        if (dsend_vec[t]) begin
+          assert (busy_r[t] && !failed_r[t] && (home_r[t] == H_GRANTED) && !sent_data_r[t]);
+          assert (o_dsend_dbid == dbid_r[t]);
+        end
+      end
+`endif
+    end
+  end
+
+  // Invariants that make the chain and response proofs inductive. They tie the shadow to the
+  // tracker's own state, so they name its registers and move with them.
+  logic [NUM_WR-1:0] same_chain [NUM_WR];
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      for (int u = 0; u < NUM_WR; u++) begin
+        same_chain[t][u] = busy_r[u] && (strong_r || (id_r[u] == id_r[t]));
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+`ifdef CLB_PROOF_WR_INV
+      assert (u_dut.valid_r == busy_r);
+      assert ((u_dut.tail_r & ~busy_r) == '0);
+      for (int t = 0; t < NUM_WR; t++) begin
+        if (busy_r[t]) begin
+          assert (u_dut.id_r[t] == ID_W'(id_r[t]));
+          assert ((elders_r[t] & ~same_chain[t]) == '0);
+          assert (!elders_r[t][t]);
+          assert (u_dut.elder_done_r[t] == (elders_r[t] == '0));
+          if (!u_dut.elder_done_r[t]) begin
+            assert (busy_r[u_dut.elder_idx_r[t]]);
+            assert (elders_r[t] == (elders_r[u_dut.elder_idx_r[t]] | (NUM_WR'(1) << u_dut.elder_idx_r[t])));
+          end
+          if (u_dut.tail_r[t]) begin
+            assert ((same_chain[t] & ~elders_r[t]) == (NUM_WR'(1) << t));
+          end else begin
+            assert ((u_dut.tail_r & same_chain[t]) != '0);
+          end
+          for (int u = 0; u < NUM_WR; u++) begin
+            if (u_dut.tail_r[t] && u_dut.tail_r[u] && same_chain[t][u]) assert (t == u);
+            if (u_dut.tail_r[u] && same_chain[t][u] && (t != u)) assert (elders_r[u][t]);
+          end
+          assert (u_dut.checked_r[t] == checked_r[t]);
+          if (checked_r[t]) assert (u_dut.pass_r[t] == !failed_r[t]);
+          assert (u_dut.data_r[t] == data_r[t]);
+          assert (u_dut.geq_r[t] == geq_r[t]);
+          assert (u_dut.outstanding_r[t] == (home_r[t] == H_REQ));
+          assert (u_dut.retried_r[t] == (home_r[t] == H_RETRIED));
+          assert (u_dut.granted_r[t] == ((home_r[t] == H_GRANTED) || (home_r[t] == H_COMPED)));
+          assert (u_dut.comp_r[t] == (home_r[t] == H_COMPED));
+          if (home_r[t] == H_REQ) assert (u_dut.allow_retry_r[t] == allow_r[t]);
+          if (u_dut.granted_r[t]) assert (u_dut.dbid_r[t] == dbid_r[t]);
+          assert (u_dut.dsend_r[t] == ((home_r[t] == H_GRANTED) && !sent_data_r[t]));
+          if (home_r[t] == H_COMPED) assert (sent_data_r[t]);
+          if (sent_data_r[t]) assert ((home_r[t] == H_GRANTED) || (home_r[t] == H_COMPED));
+          assert (u_dut.sent_r[t] == (home_r[t] != H_IDLE));
+          if (u_dut.sent_r[t] || (home_r[t] != H_IDLE)) assert (checked_r[t] && !failed_r[t]);
+        end else begin
+          assert (home_r[t] == H_IDLE);
+          assert (elders_r[t] == '0);
+          assert (!u_dut.dsend_r[t] && !u_dut.retried_r[t] && !u_dut.outstanding_r[t]);
+        end
+      end
+      for (int i = 0; i < NUM_WR; i++) begin
+        for (int j = 0; j < NUM_WR; j++) begin
+          for (int k = 0; k < NUM_WR; k++) begin
+            if (u_dut.u_age.older_than[i][j] && u_dut.u_age.older_than[j][k]) assert (u_dut.u_age.older_than[i][k]);
+          end
+        end
+      end
+      if (u_dut.u_ack.u_ack_rr.held_r) assert (u_dut.ack_req[u_dut.u_ack.u_ack_rr.held_idx_r]);
+      if (u_dut.req_held_r) begin
+        assert (busy_r[u_dut.req_held_idx_r] && checked_r[u_dut.req_held_idx_r] && !failed_r[u_dut.req_held_idx_r]);
+        assert (home_r[u_dut.req_held_idx_r] == (u_dut.req_held_resend_r ? H_RETRIED : H_IDLE));
+      end
+      if (u_dut.dsend_held_r) assert (u_dut.dsend_r[u_dut.dsend_held_idx_r]);
+`endif
+    end
+  end
+
+  // Witnesses
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+`ifdef CLB_PROOF_WR_ORDER
+      cover (ack_take && ((o_done_vec & had_elders_r) != '0) && !i_strong);
+      cover (ack_take && ((o_done_vec & had_elders_r) != '0) && i_strong);
+`endif
+`ifdef CLB_PROOF_WR_FAIL
+      cover (o_req_valid && i_req_ready && (failed_r != '0) && !o_req_resend);
+      cover (o_dsend_valid && i_dsend_ready && (failed_r != '0));
+`endif
+    end
+  end
+
+endmodule
