@@ -161,6 +161,9 @@ module clb_proof_wr_trk
   logic [NUM_WR-1:0]             allow_r;
   logic [NUM_WR-1:0]             sent_data_r;
   logic [NUM_WR-1:0][DBID_W-1:0] dbid_r;
+  logic [NUM_WR-1:0][BT_IDX_W-1:0] bt_idx_r;
+  logic [NUM_WR-1:0]             last_r;
+  logic [NUM_WR-1:0]             comp_err_r;
   logic                          strong_r;
   logic [NUM_WR-1:0]             chain_now;
 
@@ -175,17 +178,20 @@ module clb_proof_wr_trk
   logic [NUM_WR-1:0]                grant_vec;
   logic [NUM_WR-1:0]                retry_vec;
   logic [NUM_WR-1:0]                comp_vec;
+  logic [NUM_WR-1:0]                comp_err_now;
 
   always_comb begin
     grant_vec = '0;
     retry_vec = '0;
     comp_vec  = '0;
+    comp_err_now = '0;
     for (int l = 0; l < RSP_LANES; l++) begin
       lane_vec[l] = '0;
       lane_vec[l][i_rsp[l].txn_id[WR_IDX_W-1:0]] = i_rsp_valid[l];
       if (i_rsp[l].kind == RSP_WRITE_GRANT) grant_vec = grant_vec | lane_vec[l];
       if (i_rsp[l].kind == RSP_RETRY) retry_vec = retry_vec | lane_vec[l];
       if (i_rsp[l].kind == RSP_COMP) comp_vec = comp_vec | lane_vec[l];
+      if ((i_rsp[l].kind == RSP_COMP) && i_rsp[l].err) comp_err_now = comp_err_now | lane_vec[l];
     end
   end
 
@@ -209,6 +215,9 @@ module clb_proof_wr_trk
         if (alloc_vec[t]) begin
           busy_r[t]       <= 1'b1;
           id_r[t]         <= i_alloc_desc.id[0];
+          bt_idx_r[t]     <= i_alloc_desc.bt_idx;
+          last_r[t]       <= i_alloc_desc.last;
+          comp_err_r[t]   <= 1'b0;
           elders_r[t]     <= chain_now;
           had_elders_r[t] <= (chain_now != '0);
           checked_r[t]    <= 1'b0;
@@ -239,6 +248,7 @@ module clb_proof_wr_trk
         end
         for (int l = 0; l < RSP_LANES; l++) begin
           if (lane_vec[l][t] && (i_rsp[l].kind == RSP_WRITE_GRANT)) dbid_r[t] <= i_rsp[l].dbid;
+          if (lane_vec[l][t] && (i_rsp[l].kind == RSP_COMP)) comp_err_r[t] <= i_rsp[l].err;
         end
       end
     end
@@ -278,6 +288,41 @@ module clb_proof_wr_trk
     end
   end
 
+  // Acknowledge time: a line that has its Comp and whose elders are all done is done within
+  // ACK_BOUND cycles, while the link takes a CompAck at least every second cycle
+  logic                  ack_ready_last_r;
+  logic [NUM_WR-1:0]     ack_due;
+  logic [NUM_WR-1:0][3:0] ack_wait_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      ack_due[t] = busy_r[t] && (home_r[t] == H_COMPED) && (elders_r[t] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_ready_last_r <= 1'b1;
+      ack_wait_r       <= '0;
+    end else begin
+      ack_ready_last_r <= i_ack_ready;
+      for (int t = 0; t < NUM_WR; t++) begin
+        ack_wait_r[t] <= (ack_due[t] && !o_done_vec[t]) ? ack_wait_r[t] + 1'b1 : '0;
+      end
+    end
+  end
+
+`ifdef CLB_PROOF_WR_ACKTIME
+  always_comb begin
+    if (!ack_ready_last_r) assume (i_ack_ready);
+`ifndef CLB_PROOF_WR_ACK_FAILING
+    // Failing lines finish ahead of every CompAck, so a stream of them can hold a CompAck back
+    // for as long as it lasts. The bound is proved for passing lines only.
+    if (i_chk_valid) assume (i_chk_pass);
+`endif
+  end
+`endif
+
   // Chain order: a line is done only after every elder in its chain, and a CompAck names it
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -290,12 +335,26 @@ module clb_proof_wr_trk
         end
       end
       if (ack_take) assert (o_done_vec != '0);
+      assert (o_wdone_valid == (o_done_vec != '0));
+      for (int t = 0; t < NUM_WR; t++) begin
+        if (o_done_vec[t]) begin
+          assert (o_wdone_bt_idx == bt_idx_r[t]);
+          assert (o_wdone_last == last_r[t]);
+          assert (o_wdone_err == (failed_r[t] || ((home_r[t] == H_COMPED) ? comp_err_r[t] : comp_err_now[t])));
+        end
+      end
 `ifndef CLB_PROOF_NO_DBID
       for (int t = 0; t < NUM_WR; t++) begin
         if (ack_take && o_done_vec[t]) assert (o_ack.dbid == dbid_r[t]);
       end
 `endif
       assert ((o_done_vec & (o_done_vec - 1'b1)) == '0);
+`endif
+`ifdef CLB_PROOF_WR_ACKTIME
+      for (int t = 0; t < NUM_WR; t++) begin
+        assert (32'(ack_wait_r[t]) < ACK_BOUND);
+        if (!ack_due[t]) assert (ack_wait_r[t] == '0);
+      end
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       for (int t = 0; t < NUM_WR; t++) begin
@@ -329,6 +388,9 @@ module clb_proof_wr_trk
       for (int t = 0; t < NUM_WR; t++) begin
         if (busy_r[t]) begin
           assert (u_dut.id_r[t] == ID_W'(id_r[t]));
+          assert (u_dut.bt_idx_r[t] == bt_idx_r[t]);
+          assert (u_dut.last_r[t] == last_r[t]);
+          assert (u_dut.comp_err_r[t] == ((home_r[t] == H_COMPED) && comp_err_r[t]));
           assert ((elders_r[t] & ~same_chain[t]) == '0);
           assert (!elders_r[t][t]);
           assert (u_dut.elder_done_r[t] == (elders_r[t] == '0));
@@ -389,6 +451,9 @@ module clb_proof_wr_trk
 `ifdef CLB_PROOF_WR_ORDER
       cover (ack_take && ((o_done_vec & had_elders_r) != '0) && !i_strong);
       cover (ack_take && ((o_done_vec & had_elders_r) != '0) && i_strong);
+`endif
+`ifdef CLB_PROOF_WR_ACKTIME
+      cover ((ack_wait_r != '0) && (o_done_vec != '0) && ack_take && ((o_done_vec & had_elders_r) != '0));
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       cover (o_req_valid && i_req_ready && (failed_r != '0) && !o_req_resend);
