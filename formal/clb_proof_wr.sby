@@ -4,11 +4,15 @@ wr_fail prove trk fail
 wr_acktime prove trk acktime
 wr_bresp prove bt bresp
 wr_btime prove bt btime
+wr_link prove lnk link
+wr_ackgap prove lnk ackgap
 wr_order_cover cover trk order
 wr_fail_cover cover trk fail
 wr_acktime_cover cover trk acktime
 wr_bresp_cover cover bt bresp
 wr_btime_cover cover bt btime
+wr_link_cover cover lnk link
+wr_ackgap_cover cover lnk ackgap
 
 [options]
 prove: mode prove
@@ -18,6 +22,7 @@ order: depth 8
 fail: depth 8
 acktime: depth 16
 bt: depth 8
+lnk: depth 8
 cover: depth 24
 
 [engines]
@@ -30,8 +35,11 @@ fail: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIL -f rtl/clb.f clb_proof
 acktime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 btime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BTIME -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
+link: read_slang -D CLB_PROOF_WR_LINK -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
+ackgap: read_slang -D CLB_PROOF_WR_ACKGAP -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
 trk: prep -top clb_proof_wr_trk
 bt: prep -top clb_proof_wr_bt
+lnk: prep -top clb_proof_wr_link
 flatten
 memory_map
 opt -fast
@@ -40,3 +48,4 @@ opt -fast
 rtl ../rtl
 clb_proof_wr_trk.sv
 clb_proof_wr_bt.sv
+clb_proof_wr_link.sv
