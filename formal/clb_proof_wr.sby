@@ -6,6 +6,7 @@ wr_bresp prove bt bresp
 wr_btime prove bt btime
 wr_link prove lnk link
 wr_ackgap prove lnk ackgap
+wr_acktime_failing failing trk
 wr_order_cover cover trk order
 wr_fail_cover cover trk fail
 wr_acktime_cover cover trk acktime
@@ -16,23 +17,32 @@ wr_ackgap_cover cover lnk ackgap
 
 [options]
 prove: mode prove
+failing: mode bmc
+failing: depth 20
 cover: mode cover
 timeout 300
 order: depth 8
 fail: depth 8
-acktime: depth 16
 bt: depth 8
 lnk: depth 8
 cover: depth 24
 
 [engines]
-prove: smtbmc yices
 cover: smtbmc yices
+wr_order: smtbmc yices
+wr_fail: smtbmc yices
+wr_acktime: abc pdr
+wr_bresp: smtbmc yices
+wr_btime: smtbmc yices
+wr_link: smtbmc yices
+wr_ackgap: smtbmc yices
+failing: smtbmc yices
 
 [script]
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 fail: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIL -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 acktime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
+failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_FAILING -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 btime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BTIME -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 link: read_slang -D CLB_PROOF_WR_LINK -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link

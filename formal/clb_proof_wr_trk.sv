@@ -10,7 +10,8 @@ module clb_proof_wr_trk
   parameter int DATA_BOUND = 4,
   parameter int HOME_BOUND = 4,
   parameter int READY_BOUND = 2,
-  parameter int ACK_BOUND = 8,
+  parameter int ACK_BOUND = 11,
+  parameter int ACK_GAP = 2,
   parameter int DONE_BOUND = 64,
   parameter bit FAIR = 1'b0,
   localparam int WR_IDX_W = $clog2(NUM_WR),
@@ -264,9 +265,11 @@ module clb_proof_wr_trk
       assume (o_free_valid);
       assume (32'(i_alloc_desc.id) < NUM_IDS);
     end
+`ifdef CLB_PROOF_WR_DONE
     if (i_alloc_wr && i_hold_valid) begin
       assume (busy_r[i_hold_idx] && !geq_r[i_hold_idx] && !o_geq_vec[i_hold_idx] && !o_done_vec[i_hold_idx]);
     end
+`endif
     if (i_chk_valid) assume (busy_r[i_chk_idx] && !checked_r[i_chk_idx]);
     if (i_wdata_valid) assume ((busy_r[i_wdata_idx] && !data_r[i_wdata_idx]) || alloc_vec[i_wdata_idx]);
   end
@@ -289,8 +292,8 @@ module clb_proof_wr_trk
   end
 
   // Acknowledge time: a line that has its Comp and whose elders are all done is done within
-  // ACK_BOUND cycles, while the link takes a CompAck at least every second cycle
-  logic                  ack_ready_last_r;
+  // ACK_BOUND cycles, while the link never refuses a CompAck for more than ACK_GAP cycles in a row
+  logic [3:0]            ack_gap_r;
   logic [NUM_WR-1:0]     ack_due;
   logic [NUM_WR-1:0][3:0] ack_wait_r;
 
@@ -300,12 +303,20 @@ module clb_proof_wr_trk
     end
   end
 
+  logic [NUM_WR-1:0] ack_at_bound;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      ack_at_bound[t] = (32'(ack_wait_r[t]) == ACK_BOUND - 1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ack_ready_last_r <= 1'b1;
+      ack_gap_r        <= '0;
       ack_wait_r       <= '0;
     end else begin
-      ack_ready_last_r <= i_ack_ready;
+      ack_gap_r        <= i_ack_ready ? '0 : ack_gap_r + 1'b1;
       for (int t = 0; t < NUM_WR; t++) begin
         ack_wait_r[t] <= (ack_due[t] && !o_done_vec[t]) ? ack_wait_r[t] + 1'b1 : '0;
       end
@@ -314,12 +325,63 @@ module clb_proof_wr_trk
 
 `ifdef CLB_PROOF_WR_ACKTIME
   always_comb begin
-    if (!ack_ready_last_r) assume (i_ack_ready);
+    if (32'(ack_gap_r) >= ACK_GAP) assume (i_ack_ready);
 `ifndef CLB_PROOF_WR_ACK_FAILING
     // Failing lines finish ahead of every CompAck, so a stream of them can hold a CompAck back
     // for as long as it lasts. The bound is proved for passing lines only.
     if (i_chk_valid) assume (i_chk_pass);
 `endif
+  end
+`endif
+
+  // Progress: under a fair neighbourhood every line is done within DONE_BOUND cycles of its
+  // allocation. Each neighbour answers within its bound: the checker and the W data within
+  // CHK_BOUND and DATA_BOUND cycles of allocation, the home within HOME_BOUND cycles of a request,
+  // of its data or of a retry (the credit grant), and the link takes an offer within READY_BOUND.
+  logic [NUM_WR-1:0][CNT_W-1:0] age_r;
+  logic [NUM_WR-1:0][CNT_W-1:0] home_wait_r;
+  logic [CNT_W-1:0]             req_stall_r;
+  logic [CNT_W-1:0]             dsend_stall_r;
+  logic [CNT_W-1:0]             ack_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r         <= '0;
+      home_wait_r   <= '0;
+      req_stall_r   <= '0;
+      dsend_stall_r <= '0;
+      ack_stall_r   <= '0;
+    end else begin
+      req_stall_r   <= (o_req_valid && !i_req_ready) ? req_stall_r + 1'b1 : '0;
+      dsend_stall_r <= (o_dsend_valid && !i_dsend_ready) ? dsend_stall_r + 1'b1 : '0;
+      ack_stall_r   <= (o_ack_valid && !i_ack_ready) ? ack_stall_r + 1'b1 : '0;
+      for (int t = 0; t < NUM_WR; t++) begin
+        age_r[t] <= (busy_r[t] && !o_done_vec[t]) ? age_r[t] + 1'b1 : '0;
+        if (alloc_vec[t] || req_take_vec[t] || grant_vec[t] || retry_vec[t] || comp_vec[t] || dsend_take_vec[t]
+            || o_done_vec[t]) begin
+          home_wait_r[t] <= '0;
+        end else if (busy_r[t] && ((home_r[t] == H_REQ) || (home_r[t] == H_RETRIED)
+                                   || ((home_r[t] == H_GRANTED) && sent_data_r[t]))) begin
+          home_wait_r[t] <= home_wait_r[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+`ifdef CLB_PROOF_WR_DONE
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      if (busy_r[t] && !checked_r[t] && (32'(age_r[t]) >= CHK_BOUND)) assume (chk_vec[t]);
+      if (busy_r[t] && !data_r[t] && (32'(age_r[t]) >= DATA_BOUND)) assume (wdata_vec[t]);
+      if (busy_r[t] && (home_r[t] == H_REQ) && (32'(home_wait_r[t]) >= HOME_BOUND)) assume (grant_vec[t] || retry_vec[t]);
+      if (busy_r[t] && (home_r[t] == H_GRANTED) && sent_data_r[t] && (32'(home_wait_r[t]) >= HOME_BOUND)) begin
+        assume (comp_vec[t]);
+      end
+      if (busy_r[t] && (home_r[t] == H_RETRIED) && (32'(home_wait_r[t]) >= HOME_BOUND)) assume (i_credit_avail);
+    end
+    if (32'(req_stall_r) >= READY_BOUND) assume (i_req_ready);
+    if (32'(dsend_stall_r) >= READY_BOUND) assume (i_dsend_ready);
+    if (32'(ack_stall_r) >= READY_BOUND) assume (i_ack_ready);
   end
 `endif
 
@@ -354,6 +416,11 @@ module clb_proof_wr_trk
       for (int t = 0; t < NUM_WR; t++) begin
         assert (32'(ack_wait_r[t]) < ACK_BOUND);
         if (!ack_due[t]) assert (ack_wait_r[t] == '0);
+      end
+`endif
+`ifdef CLB_PROOF_WR_DONE
+      for (int t = 0; t < NUM_WR; t++) begin
+        assert (32'(age_r[t]) < DONE_BOUND);
       end
 `endif
 `ifdef CLB_PROOF_WR_FAIL
@@ -454,6 +521,7 @@ module clb_proof_wr_trk
 `endif
 `ifdef CLB_PROOF_WR_ACKTIME
       cover ((ack_wait_r != '0) && (o_done_vec != '0) && ack_take && ((o_done_vec & had_elders_r) != '0));
+      cover ((o_done_vec & ack_at_bound) != '0);
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       cover (o_req_valid && i_req_ready && (failed_r != '0) && !o_req_resend);
