@@ -6,6 +6,7 @@ wr_bresp prove bt bresp
 wr_btime prove bt btime
 wr_link prove lnk link
 wr_ackgap prove lnk ackgap
+wr_wdat prove wd
 wr_acktime_failing failing trk
 wr_order_cover cover trk order
 wr_fail_cover cover trk fail
@@ -14,6 +15,7 @@ wr_bresp_cover cover bt bresp
 wr_btime_cover cover bt btime
 wr_link_cover cover lnk link
 wr_ackgap_cover cover lnk ackgap
+wr_wdat_cover cover wd
 
 [options]
 prove: mode prove
@@ -25,6 +27,7 @@ order: depth 8
 fail: depth 8
 bt: depth 8
 lnk: depth 8
+wd: depth 8
 cover: depth 24
 
 [engines]
@@ -37,6 +40,7 @@ wr_btime: smtbmc yices
 wr_link: smtbmc yices
 wr_ackgap: smtbmc yices
 failing: smtbmc yices
+wr_wdat: smtbmc yices
 
 [script]
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
@@ -47,9 +51,11 @@ bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_pro
 btime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BTIME -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 link: read_slang -D CLB_PROOF_WR_LINK -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
 ackgap: read_slang -D CLB_PROOF_WR_ACKGAP -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
+wd: read_slang -D CLB_PROOF_WR_WDAT -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
 trk: prep -top clb_proof_wr_trk
 bt: prep -top clb_proof_wr_bt
 lnk: prep -top clb_proof_wr_link
+wd: prep -top clb_proof_wr_wdat
 flatten
 memory_map
 opt -fast
@@ -59,3 +65,4 @@ rtl ../rtl
 clb_proof_wr_trk.sv
 clb_proof_wr_bt.sv
 clb_proof_wr_link.sv
+clb_proof_wr_wdat.sv

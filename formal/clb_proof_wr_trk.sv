@@ -385,6 +385,33 @@ module clb_proof_wr_trk
   end
 `endif
 
+  // Offers not taken, as the link and the write buffer see them
+  logic                req_wait_r;
+  txreq_t              req_last_r;
+  logic                req_resend_last_r;
+  logic                dsend_wait_r;
+  logic [WR_IDX_W-1:0] dsend_idx_last_r;
+  logic [DBID_W-1:0]   dsend_dbid_last_r;
+  logic                ack_hold_r;
+  txrsp_t              ack_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_wait_r   <= 1'b0;
+      dsend_wait_r <= 1'b0;
+      ack_hold_r   <= 1'b0;
+    end else begin
+      req_wait_r   <= o_req_valid && !i_req_ready;
+      dsend_wait_r <= o_dsend_valid && !i_dsend_ready;
+      ack_hold_r   <= o_ack_valid && !i_ack_ready;
+    end
+    req_last_r        <= o_req;
+    req_resend_last_r <= o_req_resend;
+    dsend_idx_last_r  <= o_dsend_idx;
+    dsend_dbid_last_r <= o_dsend_dbid;
+    ack_last_r        <= o_ack;
+  end
+
   // Chain order: a line is done only after every elder in its chain, and a CompAck names it
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -424,6 +451,11 @@ module clb_proof_wr_trk
       end
 `endif
 `ifdef CLB_PROOF_WR_FAIL
+      // An offer not taken stays, unchanged, and a resend never allows a retry
+      if (req_wait_r) assert (o_req_valid && (o_req == req_last_r) && (o_req_resend == req_resend_last_r));
+      if (dsend_wait_r) assert (o_dsend_valid && (o_dsend_idx == dsend_idx_last_r) && (o_dsend_dbid == dsend_dbid_last_r));
+      if (ack_hold_r) assert (o_ack_valid && (o_ack == ack_last_r));
+      if (o_req_valid && o_req_resend) assert (!o_req.allow_retry);
       for (int t = 0; t < NUM_WR; t++) begin
         if (req_vec[t]) assert (busy_r[t] && ((checked_r[t] && !failed_r[t]) || (chk_vec[t] && i_chk_pass)));
         if (dsend_vec[t]) begin
@@ -488,6 +520,7 @@ module clb_proof_wr_trk
           if (home_r[t] == H_COMPED) assert (sent_data_r[t]);
           if (sent_data_r[t]) assert ((home_r[t] == H_GRANTED) || (home_r[t] == H_COMPED));
           assert (u_dut.sent_r[t] == (home_r[t] != H_IDLE));
+          if (home_r[t] != H_IDLE) assert (data_r[t]);
           if (u_dut.sent_r[t] || (home_r[t] != H_IDLE)) assert (checked_r[t] && !failed_r[t]);
         end else begin
           assert (home_r[t] == H_IDLE);
@@ -506,6 +539,7 @@ module clb_proof_wr_trk
       if (u_dut.req_held_r) begin
         assert (busy_r[u_dut.req_held_idx_r] && checked_r[u_dut.req_held_idx_r] && !failed_r[u_dut.req_held_idx_r]);
         assert (home_r[u_dut.req_held_idx_r] == (u_dut.req_held_resend_r ? H_RETRIED : H_IDLE));
+        assert (data_r[u_dut.req_held_idx_r]);
       end
       if (u_dut.dsend_held_r) assert (u_dut.dsend_r[u_dut.dsend_held_idx_r]);
 `endif
