@@ -7,6 +7,7 @@ wr_btime prove bt btime
 wr_link prove lnk link
 wr_ackgap prove lnk ackgap
 wr_wdat prove wd
+wr_wdone prove wd2
 wr_acktime_failing failing trk
 wr_order_cover cover trk order
 wr_fail_cover cover trk fail
@@ -28,6 +29,7 @@ fail: depth 8
 bt: depth 8
 lnk: depth 8
 wd: depth 8
+wd2: depth 8
 cover: depth 24
 
 [engines]
@@ -41,6 +43,7 @@ wr_link: smtbmc yices
 wr_ackgap: smtbmc yices
 failing: smtbmc yices
 wr_wdat: smtbmc yices
+wr_wdone: smtbmc yices
 
 [script]
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
@@ -52,10 +55,12 @@ btime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BTIME -f rtl/clb.f clb_pro
 link: read_slang -D CLB_PROOF_WR_LINK -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
 ackgap: read_slang -D CLB_PROOF_WR_ACKGAP -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
 wd: read_slang -D CLB_PROOF_WR_WDAT -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
+wd2: read_slang -D CLB_PROOF_WR_WDONE -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
 trk: prep -top clb_proof_wr_trk
 bt: prep -top clb_proof_wr_bt
 lnk: prep -top clb_proof_wr_link
 wd: prep -top clb_proof_wr_wdat
+wd2: prep -top clb_proof_wr_wdat
 flatten
 memory_map
 opt -fast

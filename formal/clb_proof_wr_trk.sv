@@ -418,7 +418,7 @@ module clb_proof_wr_trk
 `ifdef CLB_PROOF_WR_ORDER
       for (int t = 0; t < NUM_WR; t++) begin
         if (o_done_vec[t]) begin
-          assert (busy_r[t]);
+          assert (busy_r[t] && data_r[t]);
           assert (elders_r[t] == '0);
           assert (ack_take ? (home_r[t] == H_COMPED || comp_vec[t]) : failed_r[t]);
         end

@@ -115,6 +115,11 @@ module clb_proof_wr_wdat
   logic                           ram_read;
   logic [2:0]                     count_after_pop;
 
+  // Slot at place k of the allocation queue
+  function automatic logic [WR_IDX_W-1:0] slot_at(input int k);
+    return u_dut.u_slot_q.mem_r[(32'(u_dut.u_slot_q.rd_ptr_r) + k) % NUM_WR];
+  endfunction
+
   assign dsend_fire = i_dsend_valid && o_dsend_ready;
   assign wline_take = o_wline_valid && i_wline_ready;
   assign ram_read   = u_dut.u_buf.i_en && !u_dut.u_buf.i_we;
@@ -140,8 +145,57 @@ module clb_proof_wr_wdat
     end
   end
 
+  // Slots allocated whose line has not been reported complete
+  logic [NUM_WR-1:0] unreported_r;
+  logic [NUM_WR-1:0] alloc_vec;
+  logic [NUM_WR-1:0] report_vec;
+  logic              head_reported;
+
+  always_comb begin
+    alloc_vec  = '0;
+    report_vec = '0;
+    alloc_vec[i_alloc_wr_idx] = i_alloc_wr;
+    report_vec[o_wdata_idx]   = o_wdata_valid;
+  end
+
+  assign head_reported = u_dut.pend_valid_r && u_dut.pend_reported_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unreported_r <= '0;
+    end else begin
+      unreported_r <= (unreported_r & ~report_vec) | alloc_vec;
+    end
+  end
+
+  // A tracker is allocated again only once its line was reported, and a slot is pushed only
+  // while the queue has room, because no more slots exist than trackers
+  always_comb begin
+    if (i_alloc_wr) assume (!unreported_r[i_alloc_wr_idx] && !(o_wdata_valid && (o_wdata_idx == i_alloc_wr_idx)));
+  end
+
   always @(posedge i_clk) begin
     if (i_rst_n) begin
+`ifdef CLB_PROOF_WR_WDONE
+      // Each allocated line is reported complete exactly once
+      if (o_wdata_valid) assert (unreported_r[o_wdata_idx]);
+      for (int k = 0; k < NUM_WR; k++) begin
+        if ((k < 32'(u_dut.u_slot_q.count_r)) && ((k != 0) || !head_reported)) begin
+          assert (unreported_r[slot_at(k)]);
+          if (o_wdata_valid) assert (o_wdata_idx != slot_at(k));
+          for (int j = 0; j < NUM_WR; j++) begin
+            if ((j > k) && (j < 32'(u_dut.u_slot_q.count_r))) assert (slot_at(j) != slot_at(k));
+          end
+        end
+      end
+      assert (32'($countones(unreported_r)) == 32'(u_dut.u_slot_q.count_r) - 32'(head_reported && (u_dut.u_slot_q.count_r != '0))
+                                                + 32'(o_wdata_valid));
+      assert (32'(u_dut.u_slot_q.count_r) <= NUM_WR);
+      if (head_reported) assert (u_dut.u_slot_q.count_r != '0);
+      assert (32'(u_dut.u_slot_q.rd_ptr_r) < NUM_WR);
+      assert (32'(u_dut.u_slot_q.wr_ptr_r) == ((32'(u_dut.u_slot_q.rd_ptr_r) + 32'(u_dut.u_slot_q.count_r)) % NUM_WR));
+      if (head_reported && (u_dut.u_slot_q.count_r != '0)) assert (!(o_wdata_valid && (o_wdata_idx != slot_at(0))));
+`endif
 `ifdef CLB_PROOF_WR_WDAT
       // The buffer is read only at the slot of a data send not yet read, in order, and each
       // line goes to the link once, with the DBID of its data send
@@ -181,6 +235,7 @@ module clb_proof_wr_wdat
     if (i_rst_n) begin
       cover (wline_take && (count_r == 3'd3));
       cover (ram_read && (read_r == 3'd1) && !i_wline_ready);
+      cover (o_wdata_valid && (u_dut.u_slot_q.count_r >= 3'd2) && (unreported_r != report_vec));
     end
   end
 
