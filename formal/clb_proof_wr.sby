@@ -8,6 +8,7 @@ wr_link prove lnk link
 wr_ackgap prove lnk ackgap
 wr_wdat prove wd
 wr_wdone prove wd2
+wr_chk prove ck
 wr_acktime_failing failing trk
 wr_order_cover cover trk order
 wr_fail_cover cover trk fail
@@ -17,6 +18,7 @@ wr_btime_cover cover bt btime
 wr_link_cover cover lnk link
 wr_ackgap_cover cover lnk ackgap
 wr_wdat_cover cover wd
+wr_chk_cover cover ck
 
 [options]
 prove: mode prove
@@ -30,6 +32,7 @@ bt: depth 8
 lnk: depth 8
 wd: depth 8
 wd2: depth 8
+ck: depth 8
 cover: depth 24
 
 [engines]
@@ -44,6 +47,7 @@ wr_ackgap: smtbmc yices
 failing: smtbmc yices
 wr_wdat: smtbmc yices
 wr_wdone: smtbmc yices
+wr_chk: smtbmc yices
 
 [script]
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
@@ -56,11 +60,13 @@ link: read_slang -D CLB_PROOF_WR_LINK -f rtl/clb.f clb_proof_wr_link.sv --top cl
 ackgap: read_slang -D CLB_PROOF_WR_ACKGAP -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link
 wd: read_slang -D CLB_PROOF_WR_WDAT -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
 wd2: read_slang -D CLB_PROOF_WR_WDONE -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
+ck: read_slang -D CLB_PROOF_WR_CHK -f rtl/clb.f clb_proof_wr_chk.sv --top clb_proof_wr_chk
 trk: prep -top clb_proof_wr_trk
 bt: prep -top clb_proof_wr_bt
 lnk: prep -top clb_proof_wr_link
 wd: prep -top clb_proof_wr_wdat
 wd2: prep -top clb_proof_wr_wdat
+ck: prep -top clb_proof_wr_chk
 flatten
 memory_map
 opt -fast
@@ -71,3 +77,4 @@ clb_proof_wr_trk.sv
 clb_proof_wr_bt.sv
 clb_proof_wr_link.sv
 clb_proof_wr_wdat.sv
+clb_proof_wr_chk.sv
