@@ -120,6 +120,18 @@ module clb_proof_wr_wdat
     return u_dut.u_slot_q.mem_r[(32'(u_dut.u_slot_q.rd_ptr_r) + k) % NUM_WR];
   endfunction
 
+  logic              wline_wait_r;
+  logic [DBID_W-1:0] wline_dbid_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wline_wait_r <= 1'b0;
+    end else begin
+      wline_wait_r <= o_wline_valid && !i_wline_ready;
+    end
+    wline_dbid_last_r <= o_wline_dbid;
+  end
+
   assign dsend_fire = i_dsend_valid && o_dsend_ready;
   assign wline_take = o_wline_valid && i_wline_ready;
   assign ram_read   = u_dut.u_buf.i_en && !u_dut.u_buf.i_we;
@@ -203,6 +215,7 @@ module clb_proof_wr_wdat
         assert (read_r < count_r);
         assert (u_dut.u_buf.i_addr == q_idx_r[read_r]);
       end
+      if (wline_wait_r) assert (o_wline_valid && (o_wline_dbid == wline_dbid_last_r));
       if (o_wline_valid) begin
         assert (read_r != '0);
         assert (o_wline_dbid == q_dbid_r[0]);
