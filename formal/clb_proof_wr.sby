@@ -9,6 +9,7 @@ wr_ackgap prove lnk ackgap
 wr_wdat prove wd
 wr_wdone prove wd2
 wr_chk prove ck
+wr_split prove sp
 wr_acktime_failing failing trk
 wr_order_cover cover trk order
 wr_fail_cover cover trk fail
@@ -19,6 +20,7 @@ wr_link_cover cover lnk link
 wr_ackgap_cover cover lnk ackgap
 wr_wdat_cover cover wd
 wr_chk_cover cover ck
+wr_split_cover cover sp
 
 [options]
 prove: mode prove
@@ -33,6 +35,7 @@ lnk: depth 8
 wd: depth 8
 wd2: depth 8
 ck: depth 8
+sp: depth 8
 cover: depth 24
 
 [engines]
@@ -48,6 +51,7 @@ failing: smtbmc yices
 wr_wdat: smtbmc yices
 wr_wdone: smtbmc yices
 wr_chk: smtbmc yices
+wr_split: smtbmc yices
 
 [script]
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
@@ -61,12 +65,14 @@ ackgap: read_slang -D CLB_PROOF_WR_ACKGAP -f rtl/clb.f clb_proof_wr_link.sv --to
 wd: read_slang -D CLB_PROOF_WR_WDAT -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
 wd2: read_slang -D CLB_PROOF_WR_WDONE -f rtl/clb.f clb_proof_wr_wdat.sv --top clb_proof_wr_wdat
 ck: read_slang -D CLB_PROOF_WR_CHK -f rtl/clb.f clb_proof_wr_chk.sv --top clb_proof_wr_chk
+sp: read_slang -D CLB_PROOF_WR_SPLIT -f rtl/clb.f clb_proof_wr_split.sv --top clb_proof_wr_split
 trk: prep -top clb_proof_wr_trk
 bt: prep -top clb_proof_wr_bt
 lnk: prep -top clb_proof_wr_link
 wd: prep -top clb_proof_wr_wdat
 wd2: prep -top clb_proof_wr_wdat
 ck: prep -top clb_proof_wr_chk
+sp: prep -top clb_proof_wr_split
 flatten
 memory_map
 opt -fast
@@ -78,3 +84,4 @@ clb_proof_wr_bt.sv
 clb_proof_wr_link.sv
 clb_proof_wr_wdat.sv
 clb_proof_wr_chk.sv
+clb_proof_wr_split.sv
