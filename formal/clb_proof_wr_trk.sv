@@ -303,6 +303,18 @@ module clb_proof_wr_trk
     end
   end
 
+  logic [1:0]                alloc_d_r;
+  logic [1:0][WR_IDX_W-1:0]  alloc_idx_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_d_r <= '0;
+    end else begin
+      alloc_d_r <= {alloc_d_r[0], i_alloc_wr};
+    end
+    alloc_idx_d_r <= {alloc_idx_d_r[0], o_free_idx};
+  end
+
   logic [NUM_WR-1:0] ack_at_bound;
 
   always_comb begin
@@ -326,7 +338,12 @@ module clb_proof_wr_trk
 `ifdef CLB_PROOF_WR_ACKTIME
   always_comb begin
     if (32'(ack_gap_r) >= ACK_GAP) assume (i_ack_ready);
-`ifndef CLB_PROOF_WR_ACK_FAILING
+`ifdef CLB_PROOF_WR_ACK_CHK2
+    // The checker answers exactly two cycles after the allocation (wr_chk)
+    assume (i_chk_valid == alloc_d_r[1]);
+    if (i_chk_valid) assume (i_chk_idx == alloc_idx_d_r[1]);
+`elsif CLB_PROOF_WR_ACK_FAILING
+`else
     // Failing lines finish ahead of every CompAck, so a stream of them can hold a CompAck back
     // for as long as it lasts. The bound is proved for passing lines only.
     if (i_chk_valid) assume (i_chk_pass);
