@@ -39,6 +39,7 @@ wd2: depth 8
 ck: depth 8
 sp: depth 8
 cover: depth 24
+wr_acktime: timeout 600
 wr_acktime_chk: timeout 900
 wr_acktime_chk_cover: depth 28
 
