@@ -11,6 +11,7 @@ wr_wdone prove wd2
 wr_chk prove ck
 wr_split prove sp
 wr_acktime_failing failing trk
+wr_done prove trk done
 wr_acktime_chk prove trk chk2
 wr_acktime_chk_cover cover trk chk2
 wr_order_cover cover trk order
@@ -41,6 +42,7 @@ sp: depth 8
 cover: depth 24
 wr_acktime: timeout 600
 wr_acktime_chk: timeout 900
+wr_done: timeout 900
 wr_acktime_chk_cover: depth 28
 
 [engines]
@@ -49,6 +51,7 @@ wr_order: smtbmc yices
 wr_fail: smtbmc yices
 wr_acktime: abc pdr
 wr_acktime_chk: abc pdr
+wr_done: abc pdr
 wr_bresp: smtbmc yices
 wr_btime: smtbmc yices
 wr_link: smtbmc yices
@@ -64,6 +67,7 @@ order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_pro
 fail: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIL -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 acktime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_FAILING -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
+done: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_DONE -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 chk2: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_CHK2 -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=14
 bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 btime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BTIME -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
