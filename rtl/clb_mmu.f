@@ -1,0 +1,9 @@
+rtl/clb_mmu_pkg.sv
+rtl/clb_mmu_tlb.sv
+rtl/clb_mmu_wcache.sv
+rtl/clb_mmu_ptw.sv
+rtl/clb_mmu_req.sv
+rtl/clb_mmu_wdat.sv
+rtl/clb_mmu_resp.sv
+rtl/clb_mmu_regs.sv
+rtl/clb_mmu_top.sv
