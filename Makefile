@@ -9,6 +9,10 @@ LARGE := -GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32
 SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
 SLANG_LINT := slang --top clb_top -f rtl/clb.f
+MMU_LARGE := -GDATA_W=256 -GID_W=8 -GNUM_TLB=64 -GNUM_WC=32 -GNUM_WALK=4 -GNUM_AR=16 -GNUM_AW=16 -GNUM_IDT=16 -GNUM_CTX=8
+MMU_SMALL := -GDATA_W=128 -GID_W=8 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 -GNUM_AR=8 -GNUM_AW=8 -GNUM_IDT=8 -GNUM_CTX=8
+MMU_VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_mmu_top rtl/lint.vlt -f rtl/clb_mmu.f
+MMU_SLANG_LINT := slang --top clb_mmu_top -f rtl/clb_mmu.f
 
 .PHONY: all lint test test-unit elab coverage formal mutants synth pnr eq gls model clean
 
@@ -24,6 +28,14 @@ lint:
 	$(SLANG_LINT) $(LARGE)
 	@echo "lint: slang, small build"
 	$(SLANG_LINT) $(SMALL)
+	@echo "lint: verilator, MMU large build"
+	$(MMU_VERILATOR_LINT) $(MMU_LARGE)
+	@echo "lint: verilator, MMU small build"
+	$(MMU_VERILATOR_LINT) $(MMU_SMALL)
+	@echo "lint: slang, MMU large build"
+	$(MMU_SLANG_LINT) $(MMU_LARGE)
+	@echo "lint: slang, MMU small build"
+	$(MMU_SLANG_LINT) $(MMU_SMALL)
 
 # Run the unit and top-level tests
 test: test-unit
@@ -46,6 +58,10 @@ elab:
 	$(ELAB_CMD) $(LARGE)
 	@echo "elab: small build"
 	$(ELAB_CMD) $(SMALL)
+	@echo "elab: MMU large build"
+	$(MMU_ELAB_CMD) $(MMU_LARGE)
+	@echo "elab: MMU small build"
+	$(MMU_ELAB_CMD) $(MMU_SMALL)
 
 # Plant each deliberate test bug in a copy of the RTL and run its test
 mutants:
@@ -61,10 +77,11 @@ coverage:
 formal:
 	formal/run.sh
 
-# Synthesize the large build and time it at the slow corner
+# Synthesize the large builds of both tops and time them at the slow corner
 synth:
-	@mkdir -p $(BUILD_DIR)/synth
+	@mkdir -p $(BUILD_DIR)/synth $(BUILD_DIR)/synth_mmu
 	$(SYNTH_CMD) out=$(BUILD_DIR)/synth $(LARGE)
+	$(SYNTH_CMD) out=$(BUILD_DIR)/synth_mmu top=clb_mmu_top files=rtl/clb_mmu.f $(MMU_LARGE)
 
 # Synthesize and lay out the reduced build, and check the routed layout (outside CI)
 pnr:
