@@ -1,4 +1,6 @@
 rtl/clb_mmu_pkg.sv
+rtl/clb_mmu_tlb_alloc.sv
+rtl/clb_mmu_tlb_port.sv
 rtl/clb_mmu_tlb.sv
 rtl/clb_mmu_wcache.sv
 rtl/clb_mmu_ptw.sv

@@ -35,4 +35,243 @@ module clb_mmu_tlb
   input  inv_cmd_t                            i_inv
 );
 
+  // Entry table
+  tlb_entry_t [NUM_TLB-1:0]            entry_r;
+  logic [NUM_TLB-1:0]                  valid_r;
+  logic [NUM_TLB-1:0][CTX_W-1:0]       entry_ctx;
+  logic [NUM_TLB-1:0][VPN_W-1:0]       entry_vpn;
+  page_size_e [NUM_TLB-1:0]            entry_size;
+  logic [NUM_TLB-1:0][PPN_W-1:0]       entry_ppn;
+  perm_t [NUM_TLB-1:0]                 entry_perm;
+  logic [NUM_TLB-1:0]                  entry_used;
+
+  // Fill, chosen in one cycle and written in the next
+  logic                                fill_pend_r;
+  tlb_entry_t                          fill_r;
+  logic [NUM_TLB-1:0]                  fill_target_r;
+  logic [NUM_TLB-1:0]                  fill_drop_r;
+  logic [NUM_TLB-1:0]                  fill_busy;
+  logic [NUM_TLB-1:0]                  fill_match;
+  logic                                fill_on_pend;
+  logic                                fill_kill;
+  logic                                fill_take;
+  logic [NUM_TLB-1:0]                  alloc_target;
+  logic [NUM_TLB-1:0]                  fill_target;
+  logic                                pend_kill;
+
+  // Invalidation and the used bits
+  logic [NUM_TLB-1:0]                  inv_kill;
+  logic [NUM_PORTS:0][NUM_TLB-1:0]     touch_chain;
+  logic [NUM_TLB-1:0]                  valid_nxt;
+
+  // Probe
+  logic [NUM_TLB-1:0]                  probe_match;
+  logic                                probe_pend;
+
+  // Compare two pages outside the free bits of a mask
+  function automatic logic page_match(input logic [VPN_W-1:0] page_a, input logic [VPN_W-1:0] page_b,
+                                      input logic [VPN_W-1:0] free_mask);
+    return ((page_a ^ page_b) & ~free_mask) == '0;
+  endfunction
+
+  // Decide whether an invalidation command removes a translation
+  function automatic logic inv_hit(input inv_cmd_t inv, input logic [CTX_W-1:0] ctx, input logic [VPN_W-1:0] vpn,
+                                   input page_size_e size, input page_size_e s1_size);
+    logic ctx_hit;
+    ctx_hit = (ctx == inv.ctx);
+    case (inv.kind)
+      INV_ALL: return 1'b1;
+      // Match under the coarser of the two sizes, so that an entry whose sizes disagree still goes
+      INV_VA:  return ctx_hit && page_match(vpn, inv.page, size_vpn_mask(s1_size) | size_vpn_mask(size));
+      default: return ctx_hit;
+    endcase
+  endfunction
+
+  // Split the table into fields for the ports
+  for (genvar e = 0; e < NUM_TLB; e++) begin : g_field
+    assign entry_ctx[e]  = entry_r[e].ctx;
+    assign entry_vpn[e]  = entry_r[e].vpn;
+    assign entry_size[e] = entry_r[e].size;
+    assign entry_ppn[e]  = entry_r[e].ppn;
+    assign entry_perm[e] = entry_r[e].perm;
+    assign entry_used[e] = entry_r[e].used;
+  end
+
+  // Remove the entries that this cycle's command names
+  always_comb begin
+    for (int e = 0; e < NUM_TLB; e++) begin
+      inv_kill[e] = i_inv_valid && valid_r[e] &&
+        inv_hit(i_inv, entry_r[e].ctx, entry_r[e].vpn, entry_r[e].size, entry_r[e].s1_size);
+    end
+  end
+
+  // Lookup ports
+  assign touch_chain[0] = '0;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    clb_mmu_tlb_port #(
+      .NUM_TLB(NUM_TLB)
+    ) u_port (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_entry_ctx(entry_ctx),
+      .i_entry_vpn(entry_vpn),
+      .i_entry_size(entry_size),
+      .i_entry_ppn(entry_ppn),
+      .i_entry_perm(entry_perm),
+      .i_entry_used(entry_used),
+      .i_entry_valid(valid_r),
+      .i_entry_write(fill_busy),
+      .i_entry_kill(inv_kill),
+      .i_valid(i_lookup_valid[p]),
+      .i_ctx(i_lookup_ctx[p]),
+      .i_vpn(i_lookup_vpn[p]),
+      .i_prot(i_lookup_prot[p]),
+      .i_write(i_lookup_write[p]),
+      .o_hit(o_lookup_hit[p]),
+      .o_perm_ok(o_lookup_perm_ok[p]),
+      .o_first_use(o_lookup_first_use[p]),
+      .o_ppn(o_lookup_ppn[p]),
+      .i_touched(touch_chain[p]),
+      .o_touch(touch_chain[p+1])
+    );
+  end
+
+  // Find valid entries that hold the fill's page under either size
+  assign fill_busy = fill_pend_r ? fill_target_r : '0;
+
+  always_comb begin
+    for (int e = 0; e < NUM_TLB; e++) begin
+      fill_match[e] = valid_r[e] && !fill_busy[e] && (entry_r[e].ctx == i_fill.ctx) &&
+        page_match(entry_r[e].vpn, i_fill.vpn, size_vpn_mask(entry_r[e].size) | size_vpn_mask(i_fill.size));
+    end
+  end
+
+  // Send a fill of the pending fill's page to the same entry
+  assign fill_on_pend = fill_pend_r
+      && (fill_r.ctx == i_fill.ctx)
+      && page_match(fill_r.vpn, i_fill.vpn, size_vpn_mask(fill_r.size) | size_vpn_mask(i_fill.size));
+
+  // Drop a fill that a command in the same cycle removes
+  assign fill_kill = i_inv_valid && inv_hit(i_inv, i_fill.ctx, i_fill.vpn, i_fill.size, i_fill.s1_size);
+  assign fill_take = i_fill_valid && !fill_kill;
+
+  // Replacement takes an invalid entry first, else a round-robin victim
+  clb_mmu_tlb_alloc #(
+    .NUM(NUM_TLB)
+  ) u_alloc (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_match(fill_match),
+    .i_free(~valid_r & ~fill_busy),
+    .i_busy(fill_busy),
+    .i_take(fill_take && !fill_on_pend),
+    .o_target(alloc_target)
+  );
+
+  assign fill_target = fill_on_pend ? fill_target_r : alloc_target;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_pend_r   <= 1'b0;
+      fill_target_r <= '0;
+      fill_drop_r   <= '0;
+    end else begin
+      fill_pend_r   <= fill_take;
+      fill_target_r <= fill_take ? fill_target : '0;
+      fill_drop_r   <= fill_take ? (fill_match & ~fill_target) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) begin
+      fill_r <= i_fill;
+    end
+  end
+
+  // Check the pending fill against this cycle's command as well
+  assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.ctx, fill_r.vpn, fill_r.size, fill_r.s1_size);
+
+  // Valid bits: invalidation, duplicates of the fill, then the fill itself
+  always_comb begin
+    valid_nxt = valid_r & ~inv_kill & ~fill_drop_r;
+    valid_nxt = (valid_nxt & ~fill_busy) | (fill_busy & {NUM_TLB{!pend_kill}});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+    end
+  end
+
+  // Entry contents and used bits
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_TLB; e++) begin
+      if (fill_busy[e]) begin
+        entry_r[e] <= fill_r;
+      end else if (touch_chain[NUM_PORTS][e]) begin
+        entry_r[e].used <= 1'b1;
+      end
+    end
+  end
+
+  // Probe the table and the pending fill
+  always_comb begin
+    for (int e = 0; e < NUM_TLB; e++) begin
+      probe_match[e] = valid_r[e] && (entry_r[e].ctx == i_probe_ctx) &&
+        page_match(entry_r[e].vpn, i_probe_vpn, size_vpn_mask(entry_r[e].size));
+    end
+  end
+
+  assign probe_pend = fill_pend_r && (fill_r.ctx == i_probe_ctx) && page_match(
+    fill_r.vpn, i_probe_vpn, size_vpn_mask(fill_r.size)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_probe_hit <= 1'b0;
+    end else begin
+      o_probe_hit <= i_probe_valid && ((|probe_match) || probe_pend);
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [MAX_CTX-1:0] ctx_present;
+  logic [NUM_TLB-1:0] written_r;
+  logic               inv_ctx_r;
+  logic [CTX_W-1:0]   inv_ctx_num_r;
+
+  always_comb begin
+    ctx_present = '0;
+    for (int e = 0; e < NUM_TLB; e++) begin
+      if (valid_r[e]) begin
+        ctx_present[entry_r[e].ctx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_r     <= (fill_pend_r && !pend_kill) ? fill_target_r : '0;
+    inv_ctx_r     <= i_inv_valid && (i_inv.kind inside {INV_CTX, INV_IPA});
+    inv_ctx_num_r <= i_inv.ctx;
+  end
+
+  fill_target_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
+  fill_drop_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop_r & fill_target_r)));
+  fill_written_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written_r & ~valid_r) == '0);
+  inv_all_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid && (i_inv.kind == INV_ALL) |=> (valid_r == '0));
+  inv_ctx_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_ctx_r |-> !ctx_present[inv_ctx_num_r]);
+  fill_size_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_valid |-> (i_fill.size inside {PAGE_4K, PAGE_2M, PAGE_1G}) &&
+    (i_fill.s1_size inside {PAGE_4K, PAGE_2M, PAGE_1G}));
+`endif
+
 endmodule
