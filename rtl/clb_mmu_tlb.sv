@@ -49,7 +49,8 @@ module clb_mmu_tlb
   logic                                fill_pend_r;
   tlb_entry_t                          fill_r;
   logic [NUM_TLB-1:0]                  fill_target_r;
-  logic [NUM_TLB-1:0]                  fill_drop_r;
+  logic [NUM_TLB-1:0]                  fill_match_r;
+  logic [NUM_TLB-1:0]                  fill_drop;
   logic [NUM_TLB-1:0]                  fill_busy;
   logic [NUM_TLB-1:0]                  fill_match;
   logic                                fill_on_pend;
@@ -175,11 +176,11 @@ module clb_mmu_tlb
     if (!i_rst_n) begin
       fill_pend_r   <= 1'b0;
       fill_target_r <= '0;
-      fill_drop_r   <= '0;
+      fill_match_r  <= '0;
     end else begin
       fill_pend_r   <= fill_take;
       fill_target_r <= fill_take ? fill_target : '0;
-      fill_drop_r   <= fill_take ? (fill_match & ~fill_target) : '0;
+      fill_match_r  <= fill_take ? fill_match : '0;
     end
   end
 
@@ -193,8 +194,10 @@ module clb_mmu_tlb
   assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.ctx, fill_r.vpn, fill_r.size, fill_r.s1_size);
 
   // Valid bits: invalidation, duplicates of the fill, then the fill itself
+  assign fill_drop = fill_match_r & ~fill_busy;
+
   always_comb begin
-    valid_nxt = valid_r & ~inv_kill & ~fill_drop_r;
+    valid_nxt = valid_r & ~inv_kill & ~fill_drop;
     valid_nxt = (valid_nxt & ~fill_busy) | (fill_busy & {NUM_TLB{!pend_kill}});
   end
 
@@ -260,8 +263,8 @@ module clb_mmu_tlb
 
   fill_target_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
-  fill_drop_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop_r & fill_target_r)));
+  fill_match_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_pend_r |-> (fill_match_r == '0));
   fill_written_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (written_r & ~valid_r) == '0);
   inv_all_a :

@@ -120,8 +120,9 @@ module clb_mmu_tlb_port
   // Suppress a hit on an entry that this cycle's invalidation removes
   assign hit = |(sel & ~i_entry_kill);
 
-  // Claim the first use unless a lower port took it in this cycle
-  assign first_use = hit && !hit_used && !(|(sel & i_touched));
+  // Claim the first use unless a lower port took it in this cycle. The used bit is set even on an entry that
+  // this cycle's command removes, which keeps the invalidation compare off the used-bit path.
+  assign first_use = (|sel) && !hit_used && !(|(sel & i_touched));
   assign o_touch   = i_touched | (sel & {NUM_TLB{first_use}});
 
   // Take the page bits below the block size from the lookup
@@ -136,7 +137,7 @@ module clb_mmu_tlb_port
     end else begin
       o_hit       <= s1_valid_r && hit;
       o_perm_ok   <= s1_valid_r && hit && perm_ok(hit_perm, s1_prot_r, s1_write_r);
-      o_first_use <= s1_valid_r && first_use;
+      o_first_use <= s1_valid_r && hit && first_use;
     end
   end
 

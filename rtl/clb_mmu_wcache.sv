@@ -72,7 +72,8 @@ module clb_mmu_wcache
   logic                      fill_pend_r;
   wc_entry_t                 fill_r;
   logic [NUM_WC-1:0]         fill_target_r;
-  logic [NUM_WC-1:0]         fill_drop_r;
+  logic [NUM_WC-1:0]         fill_match_r;
+  logic [NUM_WC-1:0]         fill_drop;
   logic [NUM_WC-1:0]         fill_busy;
   logic [NUM_WC-1:0]         fill_match;
   logic                      fill_on_pend;
@@ -281,11 +282,11 @@ module clb_mmu_wcache
     if (!i_rst_n) begin
       fill_pend_r   <= 1'b0;
       fill_target_r <= '0;
-      fill_drop_r   <= '0;
+      fill_match_r  <= '0;
     end else begin
       fill_pend_r   <= fill_take;
       fill_target_r <= fill_take ? fill_target : '0;
-      fill_drop_r   <= fill_take ? (fill_match & ~fill_target) : '0;
+      fill_match_r  <= fill_take ? fill_match : '0;
     end
   end
 
@@ -299,8 +300,10 @@ module clb_mmu_wcache
   assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.kind, fill_r.ctx, fill_r.level, fill_r.page);
 
   // Valid bits: invalidation, duplicates of the fill, then the fill itself
+  assign fill_drop = fill_match_r & ~fill_busy;
+
   always_comb begin
-    valid_nxt = valid_r & ~inv_kill & ~fill_drop_r;
+    valid_nxt = valid_r & ~inv_kill & ~fill_drop;
     valid_nxt = (valid_nxt & ~fill_busy) | (fill_busy & {NUM_WC{!pend_kill}});
   end
 
@@ -357,8 +360,8 @@ module clb_mmu_wcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> ##2 o_result_valid);
   fill_target_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
-  fill_drop_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop_r & fill_target_r)));
+  fill_match_idle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_pend_r |-> (fill_match_r == '0));
   inv_all_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid && (i_inv.kind == INV_ALL) |=> (valid_r == '0));
   inv_ctx_a :
