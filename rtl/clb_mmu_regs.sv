@@ -404,7 +404,7 @@ module clb_mmu_regs
   assign write_ok  = access && i_pwrite && !err_r;
   assign o_pready  = i_rst_n;
   assign o_prdata  = prdata_r;
-  assign o_pslverr = access && err_r;
+  assign o_pslverr = i_rst_n && access && err_r;
 
   // Control register
   always_ff @(posedge i_clk) begin
@@ -504,7 +504,7 @@ module clb_mmu_regs
     end
   end
 
-  assign o_inv_valid = inv_valid_r;
+  assign o_inv_valid = i_rst_n && inv_valid_r;
   assign o_inv.kind  = inv_kind_r;
   assign o_inv.ctx   = inv_ctx_r;
   assign o_inv.page  = inv_page_r;

@@ -154,7 +154,7 @@ module clb_mmu_wdat
   assign o_m_wdata   = out_beat_r.data;
   assign o_m_wstrb   = out_beat_r.strb;
   assign o_m_wlast   = out_beat_r.last;
-  assign o_drop_done = drop_done_r;
+  assign o_drop_done = i_rst_n && drop_done_r;
 
   // verilog_format: off
 `ifndef SYNTHESIS
