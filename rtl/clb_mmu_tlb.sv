@@ -245,6 +245,23 @@ module clb_mmu_tlb
   logic [NUM_TLB-1:0] written_r;
   logic               inv_ctx_r;
   logic [CTX_W-1:0]   inv_ctx_num_r;
+  logic               overlap;
+
+  // Look for two valid entries that translate one page, which fill dedup never leaves behind
+  always_comb begin
+    logic [VPN_W-1:0] free_mask;
+    logic             same_page;
+    overlap = 1'b0;
+    for (int i = 0; i < NUM_TLB; i++) begin
+      for (int j = i + 1; j < NUM_TLB; j++) begin
+        free_mask = size_vpn_mask(entry_r[i].size) | size_vpn_mask(entry_r[j].size);
+        same_page = page_match(entry_r[i].vpn, entry_r[j].vpn, free_mask);
+        if (valid_r[i] && valid_r[j] && (entry_r[i].ctx == entry_r[j].ctx) && same_page) begin
+          overlap = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     ctx_present = '0;
@@ -267,6 +284,8 @@ module clb_mmu_tlb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_pend_r |-> (fill_match_r == '0));
   fill_written_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (written_r & ~valid_r) == '0);
+  no_overlap_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overlap);
   inv_all_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid && (i_inv.kind == INV_ALL) |=> (valid_r == '0));
   inv_ctx_a :

@@ -331,6 +331,24 @@ module clb_mmu_wcache
   logic               inv_s1_r;
   logic [CTX_W-1:0]   inv_ctx_num_r;
   logic               lookup_valid_r;
+  logic               duplicate;
+
+  // Look for two valid entries with one key, which fill dedup never leaves behind
+  always_comb begin
+    logic same_key;
+    logic same_prefix;
+    duplicate = 1'b0;
+    for (int i = 0; i < NUM_WC; i++) begin
+      for (int j = i + 1; j < NUM_WC; j++) begin
+        same_key = (entry_r[i].kind == entry_r[j].kind) && (entry_r[i].ctx == entry_r[j].ctx) &&
+          (entry_r[i].level == entry_r[j].level);
+        same_prefix = prefix_match(entry_r[i].page, entry_r[i].level, entry_r[j].page);
+        if (valid_r[i] && valid_r[j] && same_key && same_prefix) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     ctx_present    = '0;
@@ -362,6 +380,8 @@ module clb_mmu_wcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
   fill_match_idle_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_pend_r |-> (fill_match_r == '0));
+  no_duplicate_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
   inv_all_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid && (i_inv.kind == INV_ALL) |=> (valid_r == '0));
   inv_ctx_a :
