@@ -280,7 +280,7 @@ module clb_mmu_regs
     end
   end
 
-  // Registers of the addressed context, stream and record
+  // Registers of the addressed context and record
   always_comb begin
     sel_cfg = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -667,6 +667,24 @@ module clb_mmu_regs
     (rec_multi & ~rec_valid) == '0);
   refused_write_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pslverr |-> !write_ok);
+  refused_no_change_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pslverr |=> $stable({enable_r, ar_after_aw_r, gfault_irq_en_r, stream_valid_r, stream_ctx_r, ctx_cfg_r, rec_valid}));
+
+  // Only a secure write changes a secure context or makes a context secure
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_secure
+    secure_ctx_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && !$past(ctx_cfg_r[c].ns) && $changed(ctx_cfg_r[c]) |-> $past(write_ok && !nonsecure));
+    ns_clear_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $fell(ctx_cfg_r[c].ns) |-> $past(write_ok && !nonsecure));
+  end
+
+  // Only a secure write changes a stream entry that names a secure context, before or after
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_secure
+    secure_stream_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && $changed({stream_valid_r[s], stream_ctx_r[s]})
+      && (!$past(ctx_ns(ctx_cfg_r, stream_ctx_r[s])) || !ctx_ns(ctx_cfg_r, stream_ctx_r[s]))
+      |-> $past(write_ok && !nonsecure));
+  end
 `endif
   // verilog_format: on
 
