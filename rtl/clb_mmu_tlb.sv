@@ -240,6 +240,11 @@ module clb_mmu_tlb
     end
   end
 
+  // Check the fixed latencies that the pipeline is built for
+  if (TLB_LOOKUP_LAT != 2 || TLB_PROBE_LAT != 1) begin : g_latency_check
+    $error("TLB pipelines assume TLB_LOOKUP_LAT 2 and TLB_PROBE_LAT 1");
+  end
+
 `ifndef SYNTHESIS
   logic [MAX_CTX-1:0] ctx_present;
   logic [NUM_TLB-1:0] written_r;

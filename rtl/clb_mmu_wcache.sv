@@ -324,6 +324,11 @@ module clb_mmu_wcache
     end
   end
 
+  // Check the fixed latency that the pipeline is built for
+  if (WC_LOOKUP_LAT != 2) begin : g_latency_check
+    $error("walk cache pipeline assumes WC_LOOKUP_LAT 2");
+  end
+
 `ifndef SYNTHESIS
   logic [MAX_CTX-1:0] ctx_present;
   logic [MAX_CTX-1:0] ctx_s1_present;
