@@ -220,7 +220,7 @@ module clb_mmu_tlb
     end
   end
 
-  // Probe the table and the pending fill
+  // Probe the table and the pending fill, leaving out what this cycle's command removes
   always_comb begin
     for (int e = 0; e < NUM_TLB; e++) begin
       probe_match[e] = valid_r[e] && (entry_r[e].ctx == i_probe_ctx) &&
@@ -236,7 +236,7 @@ module clb_mmu_tlb
     if (!i_rst_n) begin
       o_probe_hit <= 1'b0;
     end else begin
-      o_probe_hit <= i_probe_valid && ((|probe_match) || probe_pend);
+      o_probe_hit <= i_probe_valid && ((|(probe_match & ~inv_kill)) || (probe_pend && !pend_kill));
     end
   end
 
