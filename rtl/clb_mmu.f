@@ -4,6 +4,7 @@ rtl/clb_mmu_tlb_port.sv
 rtl/clb_mmu_tlb.sv
 rtl/clb_mmu_wcache.sv
 rtl/clb_mmu_ptw_rr.sv
+rtl/clb_mmu_ptw_cfg.sv
 rtl/clb_mmu_ptw_slot.sv
 rtl/clb_mmu_ptw.sv
 rtl/clb_mmu_req.sv

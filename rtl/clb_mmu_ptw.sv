@@ -158,6 +158,7 @@ module clb_mmu_ptw
   logic [VPN_W-1:0]                      pf3_vpn_r;
   ctx_cfg_t                              pf3_cfg;
   logic                                  pf3_walking;
+  logic [NUM_PORTS-1:0]                  pf3_port_match;
   logic                                  pf3_same_demand;
   logic                                  pf_start;
   logic [NUM_WALK-1:0]                   pf_pick;
@@ -312,6 +313,13 @@ module clb_mmu_ptw
   assign o_probe_ctx   = pf2_ctx_r;
   assign o_probe_vpn   = pf2_vpn_r;
 
+  // Compare each port with the prefetch page ahead of the grant, to keep it off the start path
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pf3_port_match[p] = (i_walk_req[p].ctx == pf3_ctx_r) && (i_walk_req[p].vpn == pf3_vpn_r);
+    end
+  end
+
   // Start a prefetch walk only with another slot left free for demand walks
   always_comb begin
     pf3_walking = 1'b0;
@@ -322,7 +330,7 @@ module clb_mmu_ptw
         pf_pick = NUM_WALK'(1) << s;
       end
     end
-    pf3_same_demand = demand_start && (acc_req.ctx == pf3_ctx_r) && (acc_req.vpn == pf3_vpn_r);
+    pf3_same_demand = demand_start && (|(port_grant & pf3_port_match));
     pf_start        = pf3_valid_r && !i_probe_hit && !pf3_walking && !pf3_same_demand &&
                       (free_count >= COUNT_W'(2 + 32'(demand_start)));
   end

@@ -60,24 +60,12 @@ module clb_mmu_ptw_slot
   localparam int S2_INDEX_W = LEVEL_BITS + 4;
   localparam int DESC_SHIFT = 3;
   localparam int SZ_W = 6;
-  localparam int SZ_CALC_W = 7;
   localparam int AP_W = 2;
 
   localparam logic [LEVEL_W-1:0] LEVEL_0 = 2'd0;
   localparam logic [LEVEL_W-1:0] LEVEL_1 = 2'd1;
   localparam logic [LEVEL_W-1:0] LEVEL_2 = 2'd2;
   localparam logic [LEVEL_W-1:0] LEVEL_3 = 2'd3;
-
-  // T0SZ and VT0SZ limits of the 4 KB granule
-  localparam logic [SZ_W-1:0] T0SZ_MIN = 6'd16;
-  localparam logic [SZ_W-1:0] T0SZ_MAX = 6'd39;
-  localparam logic [SZ_W-1:0] VT0SZ_MIN = 6'd24;
-  localparam logic [SZ_W-1:0] VT0SZ_MAX = 6'd39;
-
-  // Stage-2 start levels from SL0
-  localparam logic [1:0] SL0_LEVEL_2 = 2'd0;
-  localparam logic [1:0] SL0_LEVEL_1 = 2'd1;
-  localparam logic [1:0] SL0_LEVEL_0 = 2'd2;
 
   // Cycles from a descriptor reaching the slot to its release, with no further read
   localparam int DONE_BOUND = 2 * NUM_WALK + 5;
@@ -119,14 +107,6 @@ module clb_mmu_ptw_slot
   // Page bits that a leaf at this level leaves to the input address
   function automatic logic [PPN_W-1:0] level_mask(input logic [LEVEL_W-1:0] level);
     return PPN_W'(size_vpn_mask(level_size(level)));
-  endfunction
-
-  // Clamp a size field into its legal range
-  function automatic logic [SZ_W-1:0] clamp_sz(input logic [SZ_W-1:0] value, input logic [SZ_W-1:0] low,
-                                              input logic [SZ_W-1:0] high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
   endfunction
 
   // Stage-1 table index of a VA page
@@ -236,16 +216,8 @@ module clb_mmu_ptw_slot
   wc_entry_t           fill2_nxt;
   logic                fill_pending;
   logic                stale_now;
-
-  // INIT checks
-  logic [SZ_W-1:0]     t0sz;
-  logic [SZ_W-1:0]     vt0sz;
-  logic [SZ_CALC_W-1:0] va_page_bits;
-  logic [SZ_CALC_W-1:0] ipa_page_bits;
-  logic [SZ_CALC_W-1:0] s1_align;
-  logic [SZ_CALC_W-1:0] s2_align;
-  logic [VPN_W-1:0]    va_limit;
   logic                va_wide;
+
 
   // Descriptor decode
   logic [LEVEL_W-1:0]  desc_level;
@@ -276,55 +248,21 @@ module clb_mmu_ptw_slot
   assign stale_now    = stale_r || i_inv_valid;
 
   // Derive the start levels, table alignment and input limits from the snapshot
-  always_comb begin
-    t0sz          = clamp_sz(t0sz_r, T0SZ_MIN, T0SZ_MAX);
-    vt0sz         = clamp_sz(vt0sz_r, VT0SZ_MIN, VT0SZ_MAX);
-    va_page_bits  = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(t0sz);
-    ipa_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(vt0sz);
-    va_limit      = {VPN_W{1'b1}} << va_page_bits;
-    va_wide       = |(vpn_r & va_limit);
-    ipa_limit_nxt = {PPN_W{1'b1}} << ipa_page_bits;
-
-    // Start level 0 for VA sizes 40 to 48, 1 for 31 to 39, 2 for 25 to 30
-    if (t0sz <= 6'd24) begin
-      s1_root_level_nxt = LEVEL_0;
-      s1_align          = SZ_CALC_W'(28) - SZ_CALC_W'(t0sz);
-    end else if (t0sz <= 6'd33) begin
-      s1_root_level_nxt = LEVEL_1;
-      s1_align          = SZ_CALC_W'(37) - SZ_CALC_W'(t0sz);
-    end else begin
-      s1_root_level_nxt = LEVEL_2;
-      s1_align          = SZ_CALC_W'(46) - SZ_CALC_W'(t0sz);
-    end
-
-    // SL0 must leave 1 to 16 start tables for the IPA size
-    case (sl0_r)
-      SL0_LEVEL_2: begin
-        s2_root_level_nxt = LEVEL_2;
-        s2_cfg_bad_nxt    = vt0sz < 6'd30;
-        s2_align          = SZ_CALC_W'(46) - SZ_CALC_W'(vt0sz);
-      end
-      SL0_LEVEL_1: begin
-        s2_root_level_nxt = LEVEL_1;
-        s2_cfg_bad_nxt    = vt0sz > 6'd33;
-        s2_align          = SZ_CALC_W'(37) - SZ_CALC_W'(vt0sz);
-      end
-      SL0_LEVEL_0: begin
-        s2_root_level_nxt = LEVEL_0;
-        s2_cfg_bad_nxt    = vt0sz != VT0SZ_MIN;
-        s2_align          = SZ_CALC_W'(28) - SZ_CALC_W'(vt0sz);
-      end
-      default: begin
-        s2_root_level_nxt = LEVEL_0;
-        s2_cfg_bad_nxt    = 1'b1;
-        s2_align          = SZ_CALC_W'(PAGE_OFS_W);
-      end
-    endcase
-
-    // Clear the base bits below the start table's size
-    ttbr_nxt  = ttbr_r & ({IPA_W{1'b1}} << s1_align);
-    vttbr_nxt = vttbr_r & ({PA_W{1'b1}} << s2_align);
-  end
+  clb_mmu_ptw_cfg u_cfg (
+    .i_t0sz(t0sz_r),
+    .i_vt0sz(vt0sz_r),
+    .i_sl0(sl0_r),
+    .i_ttbr(ttbr_r),
+    .i_vttbr(vttbr_r),
+    .i_vpn(vpn_r),
+    .o_va_wide(va_wide),
+    .o_s1_root_level(s1_root_level_nxt),
+    .o_ttbr(ttbr_nxt),
+    .o_s2_root_level(s2_root_level_nxt),
+    .o_s2_cfg_bad(s2_cfg_bad_nxt),
+    .o_vttbr(vttbr_nxt),
+    .o_ipa_limit(ipa_limit_nxt)
+  );
 
   // Decode the returned descriptor at the level being read
   assign desc_level   = (state_r == ST_S2_WAIT) ? s2_level_r : s1_level_r;

@@ -1,5 +1,6 @@
 rtl/clb_mmu_pkg.sv
 rtl/clb_mmu_ptw_rr.sv
+rtl/clb_mmu_ptw_cfg.sv
 rtl/clb_mmu_ptw_slot.sv
 rtl/clb_mmu_ptw.sv
 dv/unit/clb_mmu_ptw_tb.sv

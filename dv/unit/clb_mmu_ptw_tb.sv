@@ -188,6 +188,7 @@ module clb_mmu_ptw_tb;
   int        cycle;
   int        errors;
   int        mutations;
+  int        moves;
   int        accepted;
   int        joined;
   int        results;
@@ -621,7 +622,7 @@ module clb_mmu_ptw_tb;
   endfunction
 
   // Corrupt one descriptor that a page's walk reads, or make the read fail
-  function automatic void corrupt_page(int k, longint vpn);
+  function automatic bit corrupt_page(int k, longint vpn, int kind);
     walk_ref_t r;
     s2_ref_t   s;
     longint    pa;
@@ -629,54 +630,71 @@ module clb_mmu_ptw_tb;
     int        level;
     int        start;
     bit [63:0] d;
+    bit [63:0] old_d;
+    bit        old_err;
+    int        expect_fault[5] = '{F_TRANSLATION, F_ACCESS, F_ADDR_SIZE, F_EXTERNAL, F_EXTERNAL};
     r = ref_walk(k, vpn);
     level = $urandom_range(0, 3);
+    if (kind < 0) kind = $urandom_range(0, 7);
     if (ctx_cfg[k].s2_en && r.fault == F_NONE && $urandom_range(0, 1) == 0) begin
       s = ref_s2(k, r.ipa_ppn << 12);
       for (start = 0; start < 3 && s.table_page[start] < 0; start++);
-      if (s.table_page[level] < 0) return;
+      if (kind == 1 || kind == 7) level = s.leaf_level;
+      if (s.table_page[level] < 0) return 1'b0;
       idx = (r.ipa_ppn << 12) >> (12 + 9 * (3 - level));
       if (level != start) idx = idx & 511;
       pa = (s.table_page[level] << 12) + idx * 8;
     end else begin
-      if (r.s1_table_page[level] < 0) return;
+      if (kind == 1 || kind == 7) level = r.s1_level;
+      if (r.s1_table_page[level] < 0) return 1'b0;
       pa = (r.s1_table_page[level] << 12) | (((vpn << 12) >> (12 + 9 * (3 - level))) & 511) * 8;
     end
     d = rd(pa);
-    case ($urandom_range(0, 6))
+    old_d = d;
+    old_err = mem_err.exists(pa >> 3);
+    case (kind)
       0: d[0] = 1'b0;
       1: d[10] = 1'b0;
       2: d[44] = 1'b1;
       3: mem_err[pa >> 3] = 2;
       4: mem_err[pa >> 3] = 3;
       5: d[1] = !d[1];
+      7: d[32] = !d[32];
       default: d[39:12] = d[39:12] ^ 28'h1;
     endcase
     mem[pa >> 3] = d;
+
+    // Keep the change only if the page now faults as intended
+    if (kind <= 4 && ref_walk(k, vpn).fault != expect_fault[kind]) begin
+      mem[pa >> 3] = old_d;
+      if (!old_err) mem_err.delete(pa >> 3);
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // Make the stage-2 leaf of a stage-1 table page refuse reads
-  function automatic void corrupt_table_access(int k, longint vpn);
+  function automatic bit corrupt_table_access(int k, longint vpn);
     walk_ref_t r;
     s2_ref_t   s;
     longint    a;
     int        level;
     bit [63:0] d;
     longint    map[longint];
-    if (!ctx_cfg[k].s1_en || !ctx_cfg[k].s2_en || tbl_s2_level[k] != 3) return;
+    if (!ctx_cfg[k].s1_en || !ctx_cfg[k].s2_en || tbl_s2_level[k] != 3) return 1'b0;
     r = ref_walk(k, vpn);
     for (level = 3; level >= 0 && r.s1_table_page[level] < 0; level--);
-    if (level < 1) return;
+    if (level < 1) return 1'b0;
     map = tbl_ipa2pa[k];
     foreach (map[ipa_page]) begin
       if (map[ipa_page] == r.s1_table_page[level]) begin
         s = ref_s2(k, ipa_page << 12);
-        if (s.fault != F_NONE) return;
+        if (s.fault != F_NONE || (s.ap & 1) == 0) return 1'b0;
         a = (s.table_page[3] << 12) | ((ipa_page & 511) * 8);
         d = rd(a);
         d[6] = 1'b0;
         mem[a >> 3] = d;
-        return;
+        return ref_walk(k, vpn).fault == F_PERMISSION;
       end
     end
   endfunction
@@ -781,15 +799,19 @@ module clb_mmu_ptw_tb;
         if ($urandom_range(0, 9) != 0) map_page(k, vpn & low_mask(36));
       end
     end
-    for (int i = 0; i < pool_ctx.size() / 8; i++) begin
+    for (int kind = 0; kind < 7; kind++) begin
+      int done_count;
+      done_count = 0;
+      for (int i = 0; i < 400 && done_count < 4; i++) begin
+        int j;
+        j = $urandom_range(0, pool_ctx.size() - 1);
+        if (corrupt_page(int'(pool_ctx[j]), pool_vpn[j], kind)) done_count++;
+      end
+    end
+    for (int i = 0, done_count = 0; i < 400 && done_count < 3; i++) begin
       int j;
       j = $urandom_range(0, pool_ctx.size() - 1);
-      corrupt_page(int'(pool_ctx[j]), pool_vpn[j]);
-    end
-    for (int j = 0; j < pool_ctx.size(); j++) begin
-      if (tbl_s2_level[pool_ctx[j]] == 3 && $urandom_range(0, 5) == 0) begin
-        corrupt_table_access(int'(pool_ctx[j]), pool_vpn[j]);
-      end
+      if (corrupt_table_access(int'(pool_ctx[j]), pool_vpn[j])) done_count++;
     end
   endtask
 
@@ -1084,13 +1106,18 @@ module clb_mmu_ptw_tb;
     end
 
     // Invalidate now and then, changing the tables with it
+    // Moving the leaf of a page that a walk is reading catches a stale walk that still fills
     ninv = 1'b0;
-    if (traffic_on && $urandom_range(0, 799) == 0) begin
+    if (traffic_on && $urandom_range(0, 399) == 0) begin
+      int s;
       ninv = 1'b1;
-      if (mutations < NUM_MUTATIONS) begin
+      s = $urandom_range(0, NUM_WALK - 1);
+      if (waiters[s].size() != 0 && $urandom_range(0, 1) == 0) begin
+        if (corrupt_page(waiters[s][0].ctx, waiters[s][0].vpn, 7)) moves++;
+      end else if (mutations < NUM_MUTATIONS) begin
         int j;
         j = $urandom_range(0, pool_ctx.size() - 1);
-        corrupt_page(int'(pool_ctx[j]), pool_vpn[j]);
+        void'(corrupt_page(int'(pool_ctx[j]), pool_vpn[j], -1));
         mutations++;
       end
       version++;
@@ -1201,7 +1228,7 @@ module clb_mmu_ptw_tb;
              faults_seen[2], faults_seen[3], faults_seen[4], faults_seen[5]);
     $display("%0d TLB fills (%0d prefetch), %0d walk cache fills, %0d walk cache hits, %0d reads (%0d errors)",
              tlb_fills, prefetch_fills, wc_fills, wc_hits, reads_done, err_reads);
-    $display("%0d invalidations with table changes", mutations);
+    $display("%0d invalidations with table changes, %0d with a page moved under a walk", mutations, moves);
 
     // Every path of the walker must have been taken
     if (results_checked < 200) fail("too few results checked");
