@@ -239,6 +239,27 @@
     end
   endfunction
 
+  // Port trace, with +TRACE
+  bit trace;
+
+  initial trace = $test$plusargs("TRACE");
+
+  always @(posedge clk) begin
+    if (rst_n && trace) begin
+      if (m_awvalid && s_awready) $display("[%0d] up AW id %02h addr %012h len %0d user %02h", cycle, m_awid, m_awaddr, m_awlen, m_awuser);
+      if (m_wvalid && s_wready) $display("[%0d] up W last %0b", cycle, m_wlast);
+      if (m_arvalid && s_arready) $display("[%0d] up AR id %02h addr %012h len %0d user %02h", cycle, m_arid, m_araddr, m_arlen, m_aruser);
+      if (d_awvalid && d_awready) $display("[%0d] down AW id %02h addr %010h len %0d", cycle, d_awid, d_awaddr, d_awlen);
+      if (d_wvalid && d_wready) $display("[%0d] down W last %0b", cycle, d_wlast);
+      if (d_arvalid && d_arready) $display("[%0d] down AR id %02h addr %010h len %0d", cycle, d_arid, d_araddr, d_arlen);
+      if (d_bvalid && d_bready) $display("[%0d] down B id %02h resp %0d", cycle, d_bid, d_bresp);
+      if (s_bvalid && m_bready) $display("[%0d] up B id %02h resp %0d", cycle, s_bid, s_bresp);
+      if (s_rvalid && m_rready) $display("[%0d] up R id %02h resp %0d last %0b", cycle, s_rid, s_rresp, s_rlast);
+      if (w_arvalid && w_arready) $display("[%0d] walk AR id %0d addr %010h", cycle, w_arid, w_araddr);
+      if (w_rvalid && w_rready) $display("[%0d] walk R id %0d resp %0d data %016h", cycle, w_rid, w_rresp, w_rdata);
+    end
+  end
+
   // Port monitor
   always @(posedge clk) begin
     if (rst_n) begin
@@ -395,17 +416,15 @@
     bad = 0;
     words = 0;
     foreach (exp_words[w]) begin
-      u64_t got;
-      got = mem.peek(w << 3);
       words++;
       for (int b = 0; b < 8; b++)
-        if (exp_mask[w][b] && got[8*b+:8] != exp_words[w][8*b+:8]) begin
-          if (bad < 8) tb_error($sformatf("memory byte %010h is %02h, expected %02h", (w << 3) + b, got[8*b+:8],
-                                          exp_words[w][8*b+:8]));
+        if (exp_mask[w][b] && image_byte((w << 3) + u64_t'(b)) != exp_words[w][8*b+:8]) begin
+          if (bad < 8) tb_error($sformatf("memory byte %010h is %02h, expected %02h", (w << 3) + b,
+                                          image_byte((w << 3) + u64_t'(b)), exp_words[w][8*b+:8]));
           bad++;
         end
     end
-    foreach (mem.written[w])
+    if (track_written) foreach (mem.written[w])
       for (int b = 0; b < 8; b++)
         if (mem.written[w][b] && !(exp_mask.exists(w) && exp_mask[w][b])) begin
           if (bad < 8) tb_error($sformatf("memory byte %010h written without a completed write to it", (w << 3) + b));

@@ -185,10 +185,10 @@
     do begin
       @(posedge clk);
       waited++;
-    end while ((u_axi.busy() || open_count != 0 || !u_slave.idle() || !u_walk.idle()) && waited < limit);
+    end while ((u_axi.busy() || open_count != 0 || !slave_idle() || !u_walk.idle()) && waited < limit);
     if (waited >= limit)
       tb_error($sformatf("not idle after %0d cycles: %0d bursts open, master busy %0b, slave idle %0b, walk idle %0b",
-                         limit, open_count, u_axi.busy(), u_slave.idle(), u_walk.idle()));
+                         limit, open_count, u_axi.busy(), slave_idle(), u_walk.idle()));
     repeat (4) @(posedge clk);
   endtask
 
@@ -264,16 +264,17 @@
   endtask
 
   // Reset the MMU and its partners in the same cycles
+  // Reset moves on the falling edge, so that every block and assertion samples it alike
   task automatic do_reset(int cycles);
-    @(posedge clk);
-    rst_n <= 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
     u_axi.flush();
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) @(negedge clk);
     u_axi.flush();
-    u_slave.flush();
+    slave_flush();
     model.reset();
     sb_reset();
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
   endtask
 
   // Progress line

@@ -410,6 +410,23 @@ module clb_mmu_tb
     return error_count + u_slave.errors + u_walk.errors;
   endfunction
 
+  // The downstream slave's memory is the image under test
+  bit track_written;
+
+  initial track_written = 1;
+
+  function automatic bit [7:0] image_byte(u64_t addr);
+    return mem.peek_byte(addr);
+  endfunction
+
+  function automatic bit slave_idle();
+    return u_slave.idle();
+  endfunction
+
+  function automatic void slave_flush();
+    u_slave.flush();
+  endfunction
+
   `include "clb_mmu_sb.svh"
 
   // Outputs low during reset, from its second cycle on
@@ -459,8 +476,8 @@ module clb_mmu_tb
     $display("TEST %s starting (DATA_W %0d, NUM_TLB %0d, NUM_WC %0d, NUM_WALK %0d, NUM_AR %0d, NUM_AW %0d, NUM_IDT %0d)",
              test_name, DATA_W, NUM_TLB, NUM_WC, NUM_WALK, NUM_AR, NUM_AW, NUM_IDT);
     sb_reset();
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
     @(posedge clk);
 
     run_test(test_name, found);

@@ -169,22 +169,26 @@
     u_axi.ar_gap = int'($urandom % 40);
     u_axi.r_backpressure = int'($urandom % 40);
     u_axi.b_backpressure = int'($urandom % 40);
+    u_walk.ar_stall = int'($urandom % 40);
+    u_walk.r_gap = int'($urandom % 30);
+`ifndef CLB_MMU_CHAIN
     u_slave.aw_stall = int'($urandom % 40);
     u_slave.w_stall = int'($urandom % 40);
     u_slave.ar_stall = int'($urandom % 40);
     u_slave.r_gap = int'($urandom % 30);
     u_slave.b_gap = int'($urandom % 30);
-    u_walk.ar_stall = int'($urandom % 40);
-    u_walk.r_gap = int'($urandom % 30);
     $display("[%0d] knobs: master gaps %0d/%0d/%0d ready %0d/%0d, slave stalls %0d/%0d/%0d gaps %0d/%0d, walk %0d/%0d",
              cycle, u_axi.aw_gap, u_axi.w_gap, u_axi.ar_gap, u_axi.r_backpressure, u_axi.b_backpressure,
              u_slave.aw_stall, u_slave.w_stall, u_slave.ar_stall, u_slave.r_gap, u_slave.b_gap, u_walk.ar_stall,
              u_walk.r_gap);
+`endif
   endtask
 
   function automatic void short_latency();
+`ifndef CLB_MMU_CHAIN
     u_slave.lat_min = 4;
     u_slave.lat_max = 20;
+`endif
     u_walk.lat_min = 4;
     u_walk.lat_max = 20;
   endfunction

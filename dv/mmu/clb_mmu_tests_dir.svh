@@ -177,8 +177,8 @@
     set_ctx(3);
     set_stream(3, 1, 3);
     fault_both("s2 translation L0", 3, 3, 64'h80_0000_0000, 3'b011, FAULT_TRANSLATION, 1, 0);
-    pt.map_s2(3, 64'h0030_0000_0000, plan_pa(3, 2), PAGE_4K);
-    walk_error_case("s2 walk error L0", 3, 3, 64'h0030_0000_0000, pt.s2_slot(3, 64'h0030_0000_0000, 0, 0), 1, 0, 0,
+    pt.map_s2(3, 64'h80_3000_0000, plan_pa(3, 2), PAGE_4K);
+    walk_error_case("s2 walk error L0", 3, 3, 64'h80_3000_0000, pt.s2_slot(3, 64'h80_3000_0000, 0, 0), 1, 0, 0,
                     2'b10);
     pt.tables[4] = pt.tables[3];
     pt.tables[4].sl0 = 3;
