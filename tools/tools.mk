@@ -3,6 +3,9 @@
 # Simulation of one test: tools/sim_run.sh LOG TEST SEED RANDINIT PARAMS...
 SIM_RUN := $(TOOLS_DIR)/sim_run.sh
 
+# Simulation of one MMU test: tools/sim_mmu_run.sh LOG TOP TEST SEED RANDINIT FILELISTS PARAMS...
+SIM_MMU_RUN := $(TOOLS_DIR)/sim_mmu_run.sh
+
 # Structural lint of the elaborated design
 FLOW_HOME ?= /opt/orfs/flow
 RAM_MACROS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
