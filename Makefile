@@ -40,7 +40,7 @@ lint:
 # Run the unit and top-level tests
 test: test-unit
 	@mkdir -p $(BUILD_DIR)/test
-	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) dv/run_regress.sh
+	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) SIM_MMU_RUN=$(SIM_MMU_RUN) dv/run_regress.sh
 
 # Run the write tracker's own testbench in both builds
 test-unit:

@@ -4,10 +4,13 @@ set -u
 out=${OUT_DIR:-build/test}
 jobs=${JOBS:-$(nproc)}
 sim_run=${SIM_RUN:?SIM_RUN must name the simulation hook}
+sim_mmu_run=${SIM_MMU_RUN:-}
 mkdir -p "$out"
 
 large=(-GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32)
 small=(-GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16)
+mmu_large=(-GDATA_W=256 -GID_W=8 -GNUM_TLB=64 -GNUM_WC=32 -GNUM_WALK=4 -GNUM_AR=16 -GNUM_AW=16 -GNUM_IDT=16 -GNUM_CTX=8)
+mmu_small=(-GDATA_W=128 -GID_W=8 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 -GNUM_AR=8 -GNUM_AW=8 -GNUM_IDT=8 -GNUM_CTX=8)
 
 # Collect test runs
 runs=$(cat dv/tests/cases/*.list | sed -e 's/#.*//' -e '/^[[:space:]]*$/d')
@@ -27,22 +30,48 @@ run_one() {
   case "${build%%+*}" in
     large) params=("${large[@]}") ;;
     small) params=("${small[@]}") ;;
+    mmu_large) params=("${mmu_large[@]}") ;;
+    mmu_small) params=("${mmu_small[@]}") ;;
     *) echo "RESULT $test $build $seed FAIL unknown build"; return ;;
   esac
   local log="$out/${test}_${build}_${seed}.log"
-  if timeout 1200 "$sim_run" "$log" "$test" "$seed" "$randinit" "${params[@]}" &&
-     grep -q "TEST $test PASS" "$log"; then
-    echo "RESULT $test $build $seed PASS"
+  # MMU builds run the MMU testbench, or the bridge below the MMU for the chain tests
+  local run=("$sim_run" "$log" "$test" "$seed" "$randinit" "${params[@]}")
+  case "$build" in
+    mmu_*)
+      if [ -z "$sim_mmu_run" ]; then
+        echo "RESULT $test $build $seed FAIL SIM_MMU_RUN names no simulation hook"
+        return
+      fi
+      case "$test" in
+        mmu_chain*) run=("$sim_mmu_run" "$log" clb_mmu_chain_tb "$test" "$seed" "$randinit"
+                         rtl/clb.f:rtl/clb_mmu.f:dv/mmu/clb_mmu_chain_tb.f "${params[@]}") ;;
+        *) run=("$sim_mmu_run" "$log" clb_mmu_tb "$test" "$seed" "$randinit" rtl/clb_mmu.f:dv/mmu/clb_mmu_tb.f
+                "${params[@]}") ;;
+      esac
+      ;;
+  esac
+  local ok=0
+  if timeout 1200 "${run[@]}" && grep -q "TEST $test PASS" "$log" && ! grep -q "TEST $test FAIL" "$log"; then
+    ok=1
+  fi
+
+  # CPU seconds of the run, from the shell's account of its children
+  local cpu
+  cpu=$(times | awk 'NR == 2 {split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5}')
+  if [ "$ok" = 1 ]; then
+    echo "RESULT $test $build $seed PASS ${cpu}s"
   else
-    echo "RESULT $test $build $seed FAIL see $log"
+    echo "RESULT $test $build $seed FAIL ${cpu}s see $log"
   fi
 }
 export -f run_one
-export out sim_run
-export large_s="${large[*]}" small_s="${small[*]}"
+export out sim_run sim_mmu_run
+export large_s="${large[*]}" small_s="${small[*]}" mmu_large_s="${mmu_large[*]}" mmu_small_s="${mmu_small[*]}"
 
 results=$(printf '%s\n' "$runs" | while read -r line; do printf '%s\0' "$line"; done |
-  xargs -0 -P "$jobs" -I{} bash -c 'large=($large_s); small=($small_s); run_one "$1"' _ {})
+  xargs -0 -P "$jobs" -I{} bash -c 'large=($large_s); small=($small_s); mmu_large=($mmu_large_s);
+    mmu_small=($mmu_small_s); run_one "$1"' _ {})
 echo "$results" | sort
 
 # Judge against the expected outcome
@@ -63,6 +92,8 @@ while read -r test build seed expect reason; do
 done <<< "$runs"
 
 total=$(echo "$results" | grep -c '^RESULT')
-passed=$(echo "$results" | grep -c ' PASS$')
+passed=$(echo "$results" | grep -c ' PASS [0-9]*s$')
+mmu_seconds=$(echo "$results" | awk '$3 ~ /^mmu_/ {sub(/s$/, "", $6); t += $6} END {print t + 0}')
 echo "tests run: $total, passed: $passed"
+echo "MMU tests: $mmu_seconds CPU seconds in total"
 exit $status

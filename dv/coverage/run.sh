@@ -19,8 +19,9 @@ for tool in verilator verilator_coverage python3; do
   fi
 done
 
-# Collect test runs and the tests that cannot run in Verilator
-runs=$(cat dv/tests/cases/*.list | sed -e 's/#.*//' -e '/^[[:space:]]*$/d')
+# Collect test runs and the tests that cannot run in Verilator. The MMU lists are left out
+# because this script measures the bridge's coverage only.
+runs=$(ls dv/tests/cases/*.list | grep -v '/mmu_[^/]*\.list$' | xargs cat | sed -e 's/#.*//' -e '/^[[:space:]]*$/d')
 if [ -z "$runs" ]; then
   echo "coverage: no tests listed"
   exit 1
