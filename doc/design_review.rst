@@ -284,3 +284,78 @@ A review of the RTL and the testbench, after the block first ran end to end, fou
      - minor
      - The read is a decoded AND-OR over exactly the entries of the array.
      - ``make elab`` (no warning)
+
+Review of the system MMU plan
+-----------------------------
+
+The system MMU's plan was reviewed before its design work by one reviewer who had only the
+requirements and the plan. The reviewer worked cases through it and recomputed its budgets, which hold
+in steady state: a prefetch with a warm walk cache ends at most about 20 cycles late for one write
+stream at full rate, and two queued bursts cover that. Each row below was fixed in the plan before the
+RTL was written. The tests are in ``dv/tests/cases/mmu_review.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Nested context. A cached stage-1 level-2 entry points to a level-3 table reached through a 2 MB
+       stage-2 block. The block is moved, the IPA is invalidated and synced, and the old page is given
+       to another guest. A later walk starts from the cached entry and reads its descriptor from that
+       guest's memory.
+     - serious
+     - An IPA invalidation also removes every stage-1 walk cache entry of the context.
+     - ``mmu_ipa_inv_drops_s1_walk_cache``
+   * - M2
+     - Stage 1 maps a 2 MB block through 4 KB stage-2 pages, so two reads fill two TLB entries. A VA
+       invalidation at the block's base removes only the first, and after SYNC a read still hits the
+       second.
+     - serious
+     - Each TLB entry keeps its stage-1 size, and VA invalidations match under it.
+     - ``mmu_va_inv_covers_split_block``
+   * - M3
+     - A non-secure write clears a context's NS bit and points its table base at secure memory, or
+       makes a stream entry name a secure context, because only the old value was checked.
+     - serious
+     - A non-secure write is also refused when the value written clears an NS bit or names a secure
+       context. CTRL is secure-only.
+     - ``mmu_ns_write_cannot_make_secure``
+   * - M4
+     - A SYNC written while another is active. One generation bit cannot hold a third generation, so
+       the second SYNC mixes old and new transactions or waits on a generation that never drains under
+       streaming traffic.
+     - serious
+     - The second SYNC sets a pending bit, and the generation flips again only when the active one has
+       drained.
+     - ``mmu_second_sync_completes_under_traffic``
+   * - M5
+     - The MMU alone is reset in mid-traffic. A walk-port beat from before the reset is taken as the
+       first descriptor after it under the same ARID, and a write burst cut after 5 of 16 W beats
+       leaves the downstream slave waiting.
+     - serious
+     - The masters, the downstream slave and the walk port's memory path are reset in the same cycles
+       as the MMU. The specification states this as an integration rule, and the testbench applies it.
+     - ``mmu_reset_with_partners_mid_burst``
+   * - M6
+     - A hit that fails its permissions cannot report the fault's level and IPA, which the TLB entry
+       does not keep.
+     - minor
+     - Such a hit is walked like a miss, and the walk's result gives the level and IPA.
+     - ``mmu_perm_fault_on_hit_reports_level``
+   * - M7
+     - A read that hits is issued while an older write to its line waits behind a write miss at the
+       head of the AW queue, so the bridge's strong-mode rule no longer holds behind the MMU.
+     - major
+     - CTRL.AR_AFTER_AW keeps every read behind each AW accepted before it. With the bit clear the
+       channels are independent, as on any AXI path.
+     - ``mmu_read_waits_for_older_write``
+   * - M8
+     - The plan's 3-cycle latency on a hit held only without an output register.
+     - minor
+     - The figure is 4 cycles with registered outputs.
+     - ``mmu_perf_hit_latency``
