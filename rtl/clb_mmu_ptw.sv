@@ -110,6 +110,7 @@ module clb_mmu_ptw
   // Slot start and join
   logic [NUM_WALK-1:0]                   slot_start;
   logic [NUM_WALK-1:0]                   slot_start_pf;
+  logic [NUM_WALK-1:0]                   slot_src_pf;
   logic [NUM_WALK-1:0]                   slot_join;
 
   // Slot requests and grants
@@ -137,6 +138,7 @@ module clb_mmu_ptw
   logic [SLOT_W-1:0]                     free_idx;
   logic [COUNT_W-1:0]                    free_count;
   walk_req_t                             acc_req;
+  ctx_cfg_t [NUM_PORTS-1:0]              port_cfg;
   ctx_cfg_t                              acc_cfg;
   logic                                  acc_demand;
   logic [NUM_WALK-1:0]                   acc_join_vec;
@@ -260,15 +262,17 @@ module clb_mmu_ptw
   // Select the accepted request
   always_comb begin
     acc_req      = '0;
+    acc_cfg      = '0;
     acc_join_vec = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      port_cfg[p]  = cfg_of(i_ctx_cfg, i_walk_req[p].ctx);
       acc_req      = acc_req | (i_walk_req[p] & {$bits(walk_req_t){port_grant[p]}});
+      acc_cfg      = acc_cfg | (port_cfg[p] & {$bits(ctx_cfg_t){port_grant[p]}});
       acc_join_vec = acc_join_vec | (join_match[p] & {NUM_WALK{port_grant[p]}});
     end
   end
 
   assign acc_demand   = |(port_grant & demand_ok);
-  assign acc_cfg      = cfg_of(i_ctx_cfg, acc_req.ctx);
   assign demand_start = acc_demand && !(|acc_join_vec);
   assign slot_join    = acc_demand ? acc_join_vec : '0;
 
@@ -339,6 +343,10 @@ module clb_mmu_ptw
   assign slot_start_pf = pf_start ? pf_pick : '0;
   assign slot_start    = (demand_start ? free_first : '0) | slot_start_pf;
 
+  // Steer the start data by slot occupancy alone: the lowest free slot takes a demand walk and the
+  // highest, when it is another, a prefetch walk
+  assign slot_src_pf = pf_pick & ~free_first;
+
   // Walk slots
   for (genvar s = 0; s < NUM_WALK; s++) begin : g_slot
     clb_mmu_ptw_slot #(
@@ -347,10 +355,10 @@ module clb_mmu_ptw
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_start(slot_start[s]),
-      .i_start_ctx(slot_start_pf[s] ? pf3_ctx_r : acc_req.ctx),
-      .i_start_vpn(slot_start_pf[s] ? pf3_vpn_r : acc_req.vpn),
-      .i_start_demand(!slot_start_pf[s]),
-      .i_start_cfg(slot_start_pf[s] ? pf3_cfg : acc_cfg),
+      .i_start_ctx(slot_src_pf[s] ? pf3_ctx_r : acc_req.ctx),
+      .i_start_vpn(slot_src_pf[s] ? pf3_vpn_r : acc_req.vpn),
+      .i_start_demand(!slot_src_pf[s]),
+      .i_start_cfg(slot_src_pf[s] ? pf3_cfg : acc_cfg),
       .i_start_gen(i_gen),
       .i_join(slot_join[s]),
       .i_inv_valid(i_inv_valid),
@@ -624,6 +632,8 @@ module clb_mmu_ptw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_start & slot_busy) == '0);
   start_one_source_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(demand_start && |(free_first & slot_start_pf)));
+  start_source_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_start_pf & ~slot_src_pf) == '0);
   no_dup_walk_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !dup_join);
   wc_result_timing_a :

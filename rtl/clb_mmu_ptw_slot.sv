@@ -586,9 +586,10 @@ module clb_mmu_ptw_slot
     end
   end
 
-  // Snapshot and walk data
+  // Snapshot and walk data; an idle slot loads the start data every cycle, so that the late start
+  // decision reaches only the control registers
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (state_r == ST_IDLE) begin
       ctx_r      <= i_start_ctx;
       vpn_r      <= i_start_vpn;
       s1_en_r    <= i_start_cfg.s1_en;
