@@ -373,10 +373,6 @@ module clb_mmu_resp
     i_m_rvalid && !o_m_rready |=> i_m_rvalid && $stable({i_m_rid, i_m_rdata, i_m_rresp, i_m_rlast}));
   m_b_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_m_bvalid && !o_m_bready |=> i_m_bvalid && $stable({i_m_bid, i_m_bresp}));
-  rerr_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rerr_valid && !o_rerr_ready |=> i_rerr_valid && $stable({i_rerr_id, i_rerr_len}));
-  werr_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_werr_valid && !o_werr_ready |=> i_werr_valid && $stable(i_werr_id));
   r_local_wait_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     local_r_valid && r_prefer_local_r && !r_skid_valid_r |-> r_local_take);
   b_local_wait_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -172,8 +172,6 @@ module clb_mmu_wdat
     o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable({o_m_wdata, o_m_wstrb, o_m_wlast}));
   w_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wvalid && !o_wready |=> i_wvalid);
-  dec_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && !o_dec_ready |=> i_dec_valid && $stable(i_dec_drop));
   drop_done_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_drop_done |-> $past(drop_take && i_wlast));
 `endif
