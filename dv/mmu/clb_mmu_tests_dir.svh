@@ -528,6 +528,48 @@
     check_all_records();
   endtask
 
+  // Reset while a write burst is half way downstream and walk reads are outstanding
+  task automatic test_reset_mid_burst(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int w_seen;
+      set_ctrl(1);
+      wins.delete();
+      setup_mode(MODE_NESTED, 0, 0, 1, 0, 0);
+      wr(0, plan_va(0, 0), 1);
+      wait_idle();
+      cold();
+      wr(0, plan_va(0, 0) + 64'h800, 1);
+      wait_idle();
+      u_axi.w_gap = 70;
+      wr(1, plan_va(0, 0) + 64'h400, 16);
+      rd(2, plan_va(0, 1) + u64_t'(r) * 64'h1000, 4);
+      w_seen = 0;
+      while (w_seen < 5) begin
+        @(posedge clk);
+        if (d_wvalid && d_wready) w_seen++;
+      end
+      if (u_walk.pending.size() == 0) tb_error("no walk read outstanding at the reset");
+      progress($sformatf("reset after %0d of 16 W beats, %0d walk reads outstanding", w_seen, u_walk.pending.size()));
+      do_reset(1 + r);
+
+      // The first access after reset, then the same translation again
+      u_axi.w_gap = 0;
+      rd(3, plan_pa(0, 0) + 64'h100, 2);
+      wr(3, plan_pa(0, 0) + 64'h600, 2);
+      @(posedge clk);
+      @(negedge clk);
+      if (!m_arvalid || !m_awvalid) tb_error("the first access after reset was not presented");
+      wait_idle();
+      walk_ns_set = 0;
+    end
+    set_ctrl(1);
+    setup_mode(MODE_NESTED, 0, 0, 1, 0, 0);
+    wr(1, plan_va(0, 0) + 64'h400, 16);
+    rd(2, plan_va(0, 1), 4);
+    wait_idle();
+    check_all_records();
+  endtask
+
   // A VA invalidation removes every TLB entry cut from one stage-1 block
   task automatic test_va_inv_split_block();
     u64_t va;
@@ -727,7 +769,7 @@
       "mmu_va_inv_covers_split_block": test_va_inv_split_block();
       "mmu_ns_write_cannot_make_secure": test_ns_cannot_make_secure();
       "mmu_second_sync_completes_under_traffic": test_sync_pair(2);
-      "mmu_reset_with_partners_mid_burst": test_reset_mid_traffic(2);
+      "mmu_reset_with_partners_mid_burst": test_reset_mid_burst(3);
       "mmu_perm_fault_on_hit_reports_level": test_perm_fault_on_hit();
       "mmu_read_waits_for_older_write": test_read_after_write_order();
       default: found = 0;

@@ -111,6 +111,7 @@
 
   // Eight streams read their own buffers linearly with aligned INCR16
   task automatic test_read_bw(int pages, int contexts);
+    longint start;
     longint first;
     longint last;
     longint beats;
@@ -127,6 +128,7 @@
       for (int b = 0; b < bursts_per_page; b++)
         for (int c = 0; c < 8; c++)
           rd(c, plan_va(c, 0) + u64_t'(p) * 64'h1000 + u64_t'(b * 16 * DATA_BYTES), 16, c);
+    start = cycle;
     beats = 0;
     while (beats < longint'(pages) * bursts_per_page * 8 * 16) begin
       @(posedge clk);
@@ -138,6 +140,8 @@
       if ((beats % 4096) == 0 && s_rvalid && m_rready) progress($sformatf("%0d read beats", beats));
     end
     wait_idle();
+    $display("[%0d] read: %0d beats, first R beat %0d cycles after the first AR was presented, %0.2f%% of peak from there",
+             cycle, beats, first - start, 100.0 * real'(beats) / real'(last - start + 1));
     figure("read_bandwidth", 100.0 * real'(beats) / real'(last - first + 1), "% of port peak", 95.0, 1,
            $sformatf("8 IDs on 8 streams in %0d context%s, %0d KB each read linearly with aligned INCR16, nested 4 KB over 2 MB, prefetch on, cold start, walk and downstream latency 60 to 140, measured from the first to the last R beat",
                      contexts, contexts > 1 ? "s" : "", pages * 4));
@@ -145,6 +149,7 @@
 
   // One ID writes linearly with aligned INCR16
   task automatic test_write_bw(int pages);
+    longint start;
     longint first;
     longint last;
     longint beats;
@@ -156,6 +161,7 @@
     for (int p = 0; p < pages; p++)
       for (int b = 0; b < bursts_per_page; b++)
         wr(3, plan_va(0, 0) + u64_t'(p) * 64'h1000 + u64_t'(b * 16 * DATA_BYTES), 16, 0);
+    start = cycle;
     beats = 0;
     while (beats < longint'(pages) * bursts_per_page * 16) begin
       @(posedge clk);
@@ -166,6 +172,8 @@
       end
     end
     wait_idle();
+    $display("[%0d] write: %0d beats, first W beat %0d cycles after the first AW was presented, %0.2f%% of peak from there",
+             cycle, beats, first - start, 100.0 * real'(beats) / real'(last - start + 1));
     figure("write_bandwidth", 100.0 * real'(beats) / real'(last - first + 1), "% of port peak", 90.0, 1,
            $sformatf("one ID writing %0d KB linearly with aligned INCR16, nested 4 KB over 2 MB, prefetch on, cold start, walk and downstream latency 60 to 140, measured from the first to the last W beat",
                      pages * 4));
