@@ -611,8 +611,47 @@ module clb_mmu_ptw
     $error("walker pipelines assume TLB_PROBE_LAT 1 and WC_LOOKUP_LAT 2 or more");
   end
 
+  // A walk ends within this many cycles of its last descriptor read on the walk port
+  localparam int WALK_END_BOUND = 2 * NUM_WALK + 6;
+
   // Pairs of joinable slots never hold the same page
   logic dup_join;
+  logic [NUM_WALK-1:0] walk_armed_r;
+  logic [NUM_WALK-1:0][7:0] walk_count_r;
+  int pf_only;
+
+  // Count the cycles from each slot's descriptor beat until it asks for another read or ends
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_WALK; s++) begin
+      if (!i_rst_n || slot_read_req[s] || !slot_busy[s]) begin
+        walk_armed_r[s] <= 1'b0;
+        walk_count_r[s] <= '0;
+      end else if (i_walk_rvalid && o_walk_rready && (i_walk_rid == SLOT_W'(s))) begin
+        walk_armed_r[s] <= 1'b1;
+        walk_count_r[s] <= 8'd1;
+      end else if (walk_armed_r[s]) begin
+        walk_count_r[s] <= walk_count_r[s] + 1'b1;
+      end
+    end
+  end
+
+  function automatic int walk_count_max();
+    int most;
+    most = 0;
+    for (int s = 0; s < NUM_WALK; s++) begin
+      if (walk_armed_r[s] && slot_busy[s] && int'(walk_count_r[s]) > most) begin
+        most = int'(walk_count_r[s]);
+      end
+    end
+    return most;
+  endfunction
+
+  always_comb begin
+    pf_only = 0;
+    for (int s = 0; s < NUM_WALK; s++) begin
+      pf_only += int'(slot_busy[s] && !slot_demand[s]);
+    end
+  end
 
   always_comb begin
     dup_join = 1'b0;
@@ -649,6 +688,11 @@ module clb_mmu_ptw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_rvalid |-> (32'(i_walk_rid) < NUM_WALK));
   done_slot_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> (32'(o_done_slot) < NUM_WALK));
+  walk_end_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk_armed_r & slot_busy) == '0 || walk_count_max() <= WALK_END_BOUND);
+  prefetch_leaves_slot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_only < NUM_WALK);
   fill_no_fault_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tlb_fill_valid |-> (o_done.fault == FAULT_NONE));
 `endif
