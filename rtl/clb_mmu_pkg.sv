@@ -276,7 +276,9 @@ package clb_mmu_pkg;
     endcase
   endfunction
 
-  // Permission of one access under a translation's stage-1 and stage-2 bits
+  // Permission of one access under a translation's stage-1 and stage-2 bits. Each stage's check
+  // reads only some bits of the permission word and of AxPROT, but every caller passes both whole.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic s1_perm_ok(input perm_t perm, input logic [PROT_W-1:0] prot, input logic write);
     logic privileged;
     logic instruction;
@@ -295,6 +297,8 @@ package clb_mmu_pkg;
     if (instruction && perm.s2_xn) return 1'b0;
     return 1'b1;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic perm_ok(input perm_t perm, input logic [PROT_W-1:0] prot, input logic write);
     return s1_perm_ok(perm, prot, write) && s2_perm_ok(perm, prot, write);
