@@ -614,11 +614,10 @@ module clb_mmu_ptw
   // A walk ends within this many cycles of its last descriptor read on the walk port
   localparam int WALK_END_BOUND = 2 * NUM_WALK + 6;
 
-  // Pairs of joinable slots never hold the same page
-  logic dup_join;
-  logic [NUM_WALK-1:0] walk_armed_r;
+  logic                     dup_join;
+  logic [NUM_WALK-1:0]      walk_armed_r;
   logic [NUM_WALK-1:0][7:0] walk_count_r;
-  int pf_only;
+  int                       pf_only;
 
   // Count the cycles from each slot's descriptor beat until it asks for another read or ends
   always_ff @(posedge i_clk) begin
@@ -635,17 +634,7 @@ module clb_mmu_ptw
     end
   end
 
-  function automatic int walk_count_max();
-    int most;
-    most = 0;
-    for (int s = 0; s < NUM_WALK; s++) begin
-      if (walk_armed_r[s] && slot_busy[s] && int'(walk_count_r[s]) > most) begin
-        most = int'(walk_count_r[s]);
-      end
-    end
-    return most;
-  endfunction
-
+  // Count the slots that only prefetch
   always_comb begin
     pf_only = 0;
     for (int s = 0; s < NUM_WALK; s++) begin
@@ -653,6 +642,7 @@ module clb_mmu_ptw
     end
   end
 
+  // Look for two joinable slots on one page
   always_comb begin
     dup_join = 1'b0;
     for (int s = 0; s < NUM_WALK; s++) begin
@@ -661,6 +651,12 @@ module clb_mmu_ptw
                                 (slot_vpn[s] == slot_vpn[t]));
       end
     end
+  end
+
+  for (genvar s = 0; s < NUM_WALK; s++) begin : g_walk_end
+    walk_end_bound_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (walk_armed_r[s] && slot_busy[s]) |-> (walk_count_r[s] <= 8'(WALK_END_BOUND)));
   end
 
   one_accept_a :
@@ -688,9 +684,6 @@ module clb_mmu_ptw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_rvalid |-> (32'(i_walk_rid) < NUM_WALK));
   done_slot_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> (32'(o_done_slot) < NUM_WALK));
-  walk_end_bound_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (walk_armed_r & slot_busy) == '0 || walk_count_max() <= WALK_END_BOUND);
   prefetch_leaves_slot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_only < NUM_WALK);
   fill_no_fault_a :

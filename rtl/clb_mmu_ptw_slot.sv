@@ -218,7 +218,6 @@ module clb_mmu_ptw_slot
   logic                stale_now;
   logic                va_wide;
 
-
   // Descriptor decode
   logic [LEVEL_W-1:0]  desc_level;
   logic [PPN_W-1:0]    desc_oa;
