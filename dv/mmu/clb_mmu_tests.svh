@@ -118,7 +118,8 @@
     set_stream(stream, 1, c);
   endtask
 
-  // A random burst in a window; a write keeps to its ID's own 512-byte slot of a page
+  // A random burst in a window. Writes use IDs 0 to 7, each in its own 512-byte slot of a page, so that no
+  // two IDs write one byte and the final image does not depend on the order between IDs.
   task automatic random_access(int ids, int write_pct, bit vary_prot = 1);
     window_t w;
     u64_t va;
@@ -135,7 +136,8 @@
     if (($urandom % 100) < write_pct) begin
       u64_t slot;
       u64_t span;
-      slot = (va & ~u64_t'(64'hFFF)) + u64_t'((id % 8) * 512);
+      id = id % 8;
+      slot = (va & ~u64_t'(64'hFFF)) + u64_t'(id * 512);
       va = slot + u64_t'($urandom % 512);
       rand_burst(len, size, burst, va);
       span = u64_t'((len + 1) << size);
