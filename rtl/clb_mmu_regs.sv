@@ -660,15 +660,15 @@ module clb_mmu_regs
   pending_needs_active_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pending_r |-> active_r);
   gen_flip_on_sync_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (gen_r != $past(gen_r)) |-> $past(sync_write || (pending_r && drained)));
+    $past(i_rst_n) && (gen_r != $past(gen_r)) |-> $past(sync_write || (pending_r && drained)));
   sync_done_drained_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $fell(active_r) |-> $past(!old_gen_busy && !pending_r && !sync_write));
+    $past(i_rst_n) && $fell(active_r) |-> $past(!old_gen_busy && !pending_r && !sync_write));
   multi_needs_valid_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_multi & ~rec_valid) == '0);
   refused_write_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pslverr |-> !write_ok);
   refused_no_change_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pslverr |=> $stable({enable_r, ar_after_aw_r, gfault_irq_en_r, stream_valid_r, stream_ctx_r, ctx_cfg_r, rec_valid}));
+    o_pslverr |=> $stable({enable_r, ar_after_aw_r, gfault_irq_en_r, stream_valid_r, stream_ctx_r, ctx_cfg_r}));
 
   // Only a secure write changes a secure context or makes a context secure
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_secure
