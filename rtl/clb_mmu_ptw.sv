@@ -62,6 +62,7 @@ module clb_mmu_ptw
   localparam int SZ_W = 6;
   localparam int SZ_CALC_W = 7;
   localparam int COUNT_W = $clog2(NUM_WALK + 1);
+  localparam int PF_DEPTH = NUM_WALK;
   localparam logic [SZ_W-1:0] T0SZ_MIN = 6'd16;
   localparam logic [SZ_W-1:0] T0SZ_MAX = 6'd39;
   localparam logic [SZ_W-1:0] VT0SZ_MIN = 6'd24;
@@ -152,9 +153,17 @@ module clb_mmu_ptw
   logic [SZ_CALC_W-1:0]                  pf1_page_bits;
   logic [VPN_W-1:0]                      pf1_low;
   logic                                  pf1_in_range;
-  logic                                  pf2_valid_r;
-  logic [CTX_W-1:0]                      pf2_ctx_r;
-  logic [VPN_W-1:0]                      pf2_vpn_r;
+  logic [VPN_W-1:0]                      pf1_next;
+  logic                                  pf1_dup;
+  logic                                  pf_push;
+  logic                                  pf_pop;
+  logic [PF_DEPTH-1:0]                   pf_valid_r;
+  logic [PF_DEPTH-1:0][CTX_W-1:0]        pf_ctx_r;
+  logic [PF_DEPTH-1:0][VPN_W-1:0]        pf_vpn_r;
+  logic [PF_DEPTH-1:0]                   pf_valid_nxt;
+  logic [PF_DEPTH-1:0][CTX_W-1:0]        pf_ctx_nxt;
+  logic [PF_DEPTH-1:0][VPN_W-1:0]        pf_vpn_nxt;
+  logic [PF_DEPTH-1:0]                   pf_insert;
   logic                                  pf3_valid_r;
   logic [CTX_W-1:0]                      pf3_ctx_r;
   logic [VPN_W-1:0]                      pf3_vpn_r;
@@ -280,22 +289,18 @@ module clb_mmu_ptw
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf1_valid_r <= 1'b0;
-      pf2_valid_r <= 1'b0;
       pf3_valid_r <= 1'b0;
     end else begin
       pf1_valid_r <= port_valid && acc_cfg.pf_en;
-      pf2_valid_r <= pf1_valid_r && pf1_in_range;
-      pf3_valid_r <= pf2_valid_r;
+      pf3_valid_r <= pf_pop;
     end
   end
 
   always_ff @(posedge i_clk) begin
     pf1_ctx_r <= acc_req.ctx;
     pf1_vpn_r <= acc_req.vpn;
-    pf2_ctx_r <= pf1_ctx_r;
-    pf2_vpn_r <= pf1_vpn_r + 1'b1;
-    pf3_ctx_r <= pf2_ctx_r;
-    pf3_vpn_r <= pf2_vpn_r;
+    pf3_ctx_r <= pf_ctx_r[0];
+    pf3_vpn_r <= pf_vpn_r[0];
   end
 
   // Keep the next page inside the context's input range
@@ -312,10 +317,58 @@ module clb_mmu_ptw
     pf1_in_range = ((pf1_vpn_r & ~pf1_low) == '0) && ((pf1_vpn_r & pf1_low) != pf1_low);
   end
 
-  // Probe the TLB for the next page
-  assign o_probe_valid = pf2_valid_r;
-  assign o_probe_ctx   = pf2_ctx_r;
-  assign o_probe_vpn   = pf2_vpn_r;
+  // Skip a page that already waits for a probe
+  assign pf1_next = pf1_vpn_r + 1'b1;
+
+  always_comb begin
+    pf1_dup = pf3_valid_r && (pf3_ctx_r == pf1_ctx_r) && (pf3_vpn_r == pf1_next);
+    for (int i = 0; i < PF_DEPTH; i++) begin
+      pf1_dup = pf1_dup || (pf_valid_r[i] && (pf_ctx_r[i] == pf1_ctx_r) && (pf_vpn_r[i] == pf1_next));
+    end
+  end
+
+  assign pf_push = pf1_valid_r && pf1_in_range && !pf1_dup;
+
+  // Hold prefetch pages until two slots are free, since they come in bursts when every slot is busy
+  // with the demand walks of the same page crossings; the oldest page is dropped on overflow
+  assign pf_pop = pf_valid_r[0] && (free_count >= COUNT_W'(2));
+
+  always_comb begin
+    pf_valid_nxt = pf_valid_r;
+    pf_ctx_nxt   = pf_ctx_r;
+    pf_vpn_nxt   = pf_vpn_r;
+    if (pf_pop || (pf_push && pf_valid_r[PF_DEPTH-1])) begin
+      pf_valid_nxt = pf_valid_r >> 1;
+      pf_ctx_nxt   = pf_ctx_r >> CTX_W;
+      pf_vpn_nxt   = pf_vpn_r >> VPN_W;
+    end
+    pf_insert = pf_push ? (~pf_valid_nxt & (pf_valid_nxt + 1'b1)) : '0;
+    for (int i = 0; i < PF_DEPTH; i++) begin
+      if (pf_insert[i]) begin
+        pf_valid_nxt[i] = 1'b1;
+        pf_ctx_nxt[i]   = pf1_ctx_r;
+        pf_vpn_nxt[i]   = pf1_next;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_valid_r <= '0;
+    end else begin
+      pf_valid_r <= pf_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pf_ctx_r <= pf_ctx_nxt;
+    pf_vpn_r <= pf_vpn_nxt;
+  end
+
+  // Probe the TLB for the oldest page
+  assign o_probe_valid = pf_pop;
+  assign o_probe_ctx   = pf_ctx_r[0];
+  assign o_probe_vpn   = pf_vpn_r[0];
 
   // Compare each port with the prefetch page ahead of the grant, to keep it off the start path
   always_comb begin
@@ -684,6 +737,8 @@ module clb_mmu_ptw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_rvalid |-> (32'(i_walk_rid) < NUM_WALK));
   done_slot_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> (32'(o_done_slot) < NUM_WALK));
+  prefetch_queue_packed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((pf_valid_r + 1'b1) & pf_valid_r) == '0);
   prefetch_leaves_slot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_only < NUM_WALK);
   fill_no_fault_a :
