@@ -90,4 +90,867 @@ module clb_mmu_req
   input  logic                              i_wdec_ready
 );
 
+
+  localparam int IDX_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1;
+  localparam int IDT_CNT_W = 8;
+  localparam int FAULT_ID_W = 8;
+  localparam int PROT_NS = 1;
+
+  // Entry states
+  typedef enum logic [2:0] {
+    ST_RELOOK   = 3'd0,
+    ST_LOOKUP   = 3'd1,
+    ST_MISS     = 3'd2,
+    ST_WALK_REQ = 3'd3,
+    ST_WALK     = 3'd4,
+    ST_READY    = 3'd5,
+    ST_FAULT    = 3'd6
+  } entry_state_e;
+
+  // AXI fields of one burst
+  typedef struct packed {
+    logic [ID_W-1:0]    id;
+    logic [VA_W-1:0]    addr;
+    logic [LEN_W-1:0]   len;
+    logic [SIZE_W-1:0]  size;
+    logic [BURST_W-1:0] burst;
+    logic [PROT_W-1:0]  prot;
+    logic [USER_W-1:0]  user;
+  } burst_t;
+
+  // Fault syndrome, with the IPA kept in the address field
+  typedef struct packed {
+    fault_e     fault;
+    logic       global_rec;
+    logic       stage2;
+    logic [1:0] level;
+    logic       s1walk;
+  } syndrome_t;
+
+  // Entries
+  logic [NUM_Q-1:0]              valid_r;
+  entry_state_e                  state_r [NUM_Q];
+  logic [NUM_Q-1:0][NUM_Q-1:0]   older_r;
+  logic [NUM_Q-1:0][NUM_Q-1:0]   dep_r;
+  logic [NUM_Q-1:0]              xlated_r;
+  logic [NUM_Q-1:0]              reported_r;
+  logic [NUM_Q-1:0]              aw_clr_r;
+  burst_t                        burst_r [NUM_Q];
+  logic [NUM_Q-1:0]              gen_r;
+  logic [NUM_Q-1:0][CTX_W-1:0]   ctx_r;
+  logic [NUM_Q-1:0]              pf_en_r;
+  logic [WALK_ID_W-1:0]          slot_r [NUM_Q];
+  logic [AW_CNT_W-1:0]           aw_snap_r [NUM_Q];
+  logic [IPA_W-1:0]              xaddr_r [NUM_Q];
+  syndrome_t                     synd_r [NUM_Q];
+
+  logic [NUM_Q-1:0]              valid_nxt;
+  entry_state_e                  state_nxt [NUM_Q];
+  logic [NUM_Q-1:0][NUM_Q-1:0]   older_nxt;
+  logic [NUM_Q-1:0][NUM_Q-1:0]   dep_nxt;
+  logic [NUM_Q-1:0]              xlated_nxt;
+  logic [NUM_Q-1:0]              reported_nxt;
+  logic [NUM_Q-1:0]              aw_clr_nxt;
+  logic [WALK_ID_W-1:0]          slot_nxt [NUM_Q];
+  logic [IPA_W-1:0]              xaddr_nxt [NUM_Q];
+  syndrome_t                     synd_nxt [NUM_Q];
+
+  // Upstream acceptance
+  logic                          aready_r;
+  logic                          accept;
+  logic [STREAM_W-1:0]           in_stream;
+  logic [CTX_W-1:0]              in_ctx;
+  logic                          in_s1_en;
+  logic                          in_s2_en;
+  logic                          in_cfg_ns;
+  logic                          in_pf_en;
+  logic                          in_high;
+  logic                          in_translate;
+  logic                          in_ns;
+  syndrome_t                     in_synd;
+  burst_t                        in_burst;
+  logic [NUM_Q-1:0]              free_vec;
+  logic [NUM_Q-1:0]              alloc_vec;
+  logic [IDX_W-1:0]              alloc_idx;
+  logic [NUM_Q-1:0]              same_id;
+
+  // TLB lookup pipeline
+  logic                          lk_valid_r;
+  logic [IDX_W-1:0]              lk_idx_r;
+  logic [CTX_W-1:0]              lk_ctx_r;
+  logic [VPN_W-1:0]              lk_vpn_r;
+  logic [PROT_W-1:0]             lk_prot_r;
+  logic                          res1_valid_r;
+  logic [IDX_W-1:0]              res1_idx_r;
+  logic                          res_valid_r;
+  logic [IDX_W-1:0]              res_idx_r;
+  logic                          lk_new;
+  logic                          lk_re;
+  logic [NUM_Q-1:0]              relook_vec;
+  logic [NUM_Q-1:0]              lk_sel;
+  logic [IDX_W-1:0]              lk_sel_idx;
+  logic [NUM_Q-1:0]              res_vec;
+  logic                          res_ok;
+  logic [NUM_Q-1:0]              res_ready_vec;
+
+  // Walk requests
+  logic                          wk_valid_r;
+  logic [IDX_W-1:0]              wk_idx_r;
+  logic [CTX_W-1:0]              wk_ctx_r;
+  logic [VPN_W-1:0]              wk_vpn_r;
+  logic                          hint_valid_r;
+  logic [CTX_W-1:0]              hint_ctx_r;
+  logic [VPN_W-1:0]              hint_vpn_r;
+  logic                          hint_set;
+  logic                          wk_acc;
+  logic                          hint_acc;
+  logic                          wk_go;
+  logic [NUM_Q-1:0]              miss_vec;
+  logic [NUM_Q-1:0]              wk_sel;
+  logic [IDX_W-1:0]              wk_sel_idx;
+  logic [NUM_Q-1:0]              walk_take;
+
+  // Per entry conditions
+  logic [NUM_Q-1:0]              ready_vec;
+  logic [NUM_Q-1:0]              fault_vec;
+  logic [NUM_Q-1:0]              head_vec;
+  logic [NUM_Q-1:0]              order_ok;
+  logic [NUM_Q-1:0]              aw_ok;
+  logic [NUM_Q-1:0]              idt_issue_ok;
+  logic [NUM_Q-1:0]              idt_idle;
+  logic                          idt_free;
+  logic [1:0]                    idt_gen_busy;
+  logic [NUM_Q-1:0][ID_W-1:0]    entry_id;
+
+  // Downstream issue
+  logic                          out_valid_r;
+  logic [ID_W-1:0]               out_id_r;
+  logic [PA_W-1:0]               out_addr_r;
+  logic [LEN_W-1:0]              out_len_r;
+  logic [SIZE_W-1:0]             out_size_r;
+  logic [BURST_W-1:0]            out_burst_r;
+  logic [PROT_W-1:0]             out_prot_r;
+  logic [USER_W-1:0]             out_user_r;
+  logic                          out_hs;
+  logic                          out_free;
+  logic [NUM_Q-1:0]              iss_cand;
+  logic [NUM_Q-1:0]              iss_sel;
+  logic                          iss_go;
+  burst_t                        iss_burst;
+  logic [PPN_W-1:0]              iss_page;
+  logic                          iss_gen;
+
+  // Local error hand-off
+  logic                          err_valid_r;
+  logic [ID_W-1:0]               err_id_r;
+  logic [LEN_W-1:0]              err_len_r;
+  logic                          err_hs;
+  logic [NUM_Q-1:0]              err_cand;
+  logic [NUM_Q-1:0]              err_sel;
+  logic                          err_go;
+  burst_t                        err_burst;
+  logic                          err_gen;
+
+  // Fault reports
+  logic                          fault_valid_r;
+  fault_rec_t                    fault_r;
+  logic [NUM_Q-1:0]              rep_cand;
+  logic [NUM_Q-1:0]              rep_sel;
+  fault_rec_t                    rep_rec;
+
+  // Leaving entries and AW progress
+  logic [NUM_Q-1:0]              leave;
+  logic                          aw_out;
+  logic [AW_CNT_W-1:0]           aw_acc_cnt_r;
+  logic [AW_CNT_W-1:0]           aw_out_cnt_r;
+
+  // Walk result fields that the queue does not use
+  logic                          walk_done_unused;
+
+  assign walk_done_unused = ^{i_walk_done.size, i_walk_done.s1_size};
+
+  // Oldest requester by the age matrix
+  function automatic logic [NUM_Q-1:0] oldest(input logic [NUM_Q-1:0] req,
+                                              input logic [NUM_Q-1:0][NUM_Q-1:0] older);
+    logic [NUM_Q-1:0] grant;
+    for (int i = 0; i < NUM_Q; i++) begin
+      grant[i] = req[i] && !(|(req & older[i]));
+    end
+    return grant;
+  endfunction
+
+  // OR-encode a vector that is one-hot or zero
+  function automatic logic [IDX_W-1:0] encode(input logic [NUM_Q-1:0] vec);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (vec[i]) begin
+        idx = idx | IDX_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [NUM_Q-1:0] decode(input logic [IDX_W-1:0] idx);
+    logic [NUM_Q-1:0] vec;
+    for (int i = 0; i < NUM_Q; i++) begin
+      vec[i] = (idx == IDX_W'(i));
+    end
+    return vec;
+  endfunction
+
+  // Classify the incoming burst from the stream table and its context
+  assign accept    = i_avalid && o_aready;
+  assign in_stream = i_auser[TAG_W+:STREAM_W];
+  assign in_ctx    = i_stream_ctx[in_stream];
+  assign in_high   = |i_aaddr[VA_W-1:PA_W];
+
+  // Contexts past NUM_CTX read as zero, so they bypass
+  always_comb begin
+    in_s1_en  = 1'b0;
+    in_s2_en  = 1'b0;
+    in_cfg_ns = 1'b0;
+    in_pf_en  = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (in_ctx == CTX_W'(c)) begin
+        in_s1_en  = i_ctx_cfg[c].s1_en;
+        in_s2_en  = i_ctx_cfg[c].s2_en;
+        in_cfg_ns = i_ctx_cfg[c].ns;
+        in_pf_en  = i_ctx_cfg[c].pf_en;
+      end
+    end
+  end
+
+  always_comb begin
+    in_synd      = '{fault: FAULT_NONE, global_rec: 1'b0, stage2: 1'b0, level: 2'd0, s1walk: 1'b0};
+    in_translate = 1'b0;
+    in_ns        = 1'b0;
+    if (!i_enable) begin
+      if (in_high) begin
+        in_synd.fault      = FAULT_ADDR_SIZE;
+        in_synd.global_rec = 1'b1;
+      end
+    end else if (!i_stream_valid[in_stream]) begin
+      in_synd.fault      = FAULT_STREAM;
+      in_synd.global_rec = 1'b1;
+    end else begin
+      in_ns = in_cfg_ns;
+      if (in_s1_en || in_s2_en) begin
+        in_translate = 1'b1;
+      end else if (in_high) begin
+        in_synd.fault = FAULT_ADDR_SIZE;
+      end
+    end
+  end
+
+  always_comb begin
+    in_burst                = '{id: i_aid, addr: i_aaddr, len: i_alen, size: i_asize,
+                                burst: i_aburst, prot: i_aprot, user: i_auser};
+    in_burst.prot[PROT_NS] = i_aprot[PROT_NS] || in_ns;
+  end
+
+  // Take the lowest free entry, and note the older entries of the same ID
+  assign free_vec  = ~valid_r;
+  assign alloc_vec = accept ? (free_vec & (~free_vec + 1'b1)) : '0;
+  assign alloc_idx = encode(alloc_vec);
+
+  always_comb begin
+    for (int j = 0; j < NUM_Q; j++) begin
+      same_id[j]  = valid_r[j] && (burst_r[j].id == i_aid);
+      entry_id[j] = burst_r[j].id;
+    end
+  end
+
+  // Decode entry states
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      relook_vec[i] = valid_r[i] && (state_r[i] == ST_RELOOK);
+      miss_vec[i]   = valid_r[i] && (state_r[i] == ST_MISS);
+      ready_vec[i]  = valid_r[i] && (state_r[i] == ST_READY);
+      fault_vec[i]  = valid_r[i] && (state_r[i] == ST_FAULT);
+      head_vec[i]   = valid_r[i] && !(|older_r[i]);
+      order_ok[i]   = IS_WRITE ? head_vec[i] : !(|dep_r[i]);
+      aw_ok[i]      = !i_ar_after_aw || aw_clr_r[i] || (i_aw_out_cnt == aw_snap_r[i]);
+      walk_take[i]  = i_walk_done_valid && valid_r[i] && (state_r[i] == ST_WALK)
+                   && (slot_r[i] == i_walk_done_slot);
+    end
+  end
+
+  // Lookup requests: a new burst first, then re-lookups after an invalidation
+  assign lk_new     = accept && in_translate;
+  assign lk_sel     = oldest(relook_vec, older_r);
+  assign lk_sel_idx = encode(lk_sel);
+  assign lk_re      = !lk_new && (|relook_vec);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lk_valid_r   <= 1'b0;
+      lk_idx_r     <= '0;
+      lk_ctx_r     <= '0;
+      lk_vpn_r     <= '0;
+      lk_prot_r    <= '0;
+      res1_valid_r <= 1'b0;
+      res1_idx_r   <= '0;
+      res_valid_r  <= 1'b0;
+      res_idx_r    <= '0;
+    end else begin
+      lk_valid_r <= lk_new || lk_re;
+      if (lk_new) begin
+        lk_idx_r  <= alloc_idx;
+        lk_ctx_r  <= in_ctx;
+        lk_vpn_r  <= i_aaddr[VA_W-1:PAGE_OFS_W];
+        lk_prot_r <= in_burst.prot;
+      end else if (lk_re) begin
+        lk_idx_r  <= lk_sel_idx;
+        lk_ctx_r  <= ctx_r[lk_sel_idx];
+        lk_vpn_r  <= burst_r[lk_sel_idx].addr[VA_W-1:PAGE_OFS_W];
+        lk_prot_r <= burst_r[lk_sel_idx].prot;
+      end
+      res1_valid_r <= lk_valid_r;
+      res1_idx_r   <= lk_idx_r;
+      res_valid_r  <= res1_valid_r;
+      res_idx_r    <= res1_idx_r;
+    end
+  end
+
+  assign o_lookup_valid = lk_valid_r && i_rst_n;
+  assign o_lookup_ctx   = lk_ctx_r;
+  assign o_lookup_vpn   = lk_vpn_r;
+  assign o_lookup_prot  = lk_prot_r;
+  assign o_lookup_write = IS_WRITE;
+
+  // A hit reported in the cycle of an invalidation may be on a removed entry, so it looks up again
+  assign res_vec       = res_valid_r ? decode(res_idx_r) : '0;
+  assign res_ok        = i_lookup_hit && i_lookup_perm_ok;
+  assign res_ready_vec = (res_ok && !i_inv_valid) ? res_vec : '0;
+
+  // Walk requests: one demand request held until taken, and a first-use hint sent when idle
+  assign wk_acc     = wk_valid_r && i_walk_ready;
+  assign hint_acc   = !wk_valid_r && hint_valid_r && i_walk_ready;
+  assign wk_sel     = oldest(miss_vec, older_r);
+  assign wk_sel_idx = encode(wk_sel);
+  assign wk_go      = (!wk_valid_r || wk_acc) && (|miss_vec);
+  assign hint_set   = res_valid_r && i_lookup_hit && i_lookup_first_use && pf_en_r[res_idx_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wk_valid_r   <= 1'b0;
+      wk_idx_r     <= '0;
+      wk_ctx_r     <= '0;
+      wk_vpn_r     <= '0;
+      hint_valid_r <= 1'b0;
+      hint_ctx_r   <= '0;
+      hint_vpn_r   <= '0;
+    end else begin
+      if (wk_go) begin
+        wk_valid_r <= 1'b1;
+        wk_idx_r   <= wk_sel_idx;
+        wk_ctx_r   <= ctx_r[wk_sel_idx];
+        wk_vpn_r   <= burst_r[wk_sel_idx].addr[VA_W-1:PAGE_OFS_W];
+      end else if (wk_acc) begin
+        wk_valid_r <= 1'b0;
+      end
+      if (hint_set) begin
+        hint_valid_r <= 1'b1;
+        hint_ctx_r   <= ctx_r[res_idx_r];
+        hint_vpn_r   <= burst_r[res_idx_r].addr[VA_W-1:PAGE_OFS_W];
+      end else if (hint_acc) begin
+        hint_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_walk_valid = (wk_valid_r || hint_valid_r) && i_rst_n;
+
+  always_comb begin
+    o_walk_req = '{ctx: hint_ctx_r, vpn: hint_vpn_r, hint: 1'b1};
+    if (wk_valid_r) begin
+      o_walk_req = '{ctx: wk_ctx_r, vpn: wk_vpn_r, hint: 1'b0};
+    end
+  end
+
+  // Issue downstream: reads oldest first with no older entry of their ID, writes from the head only
+  assign out_hs   = o_m_avalid && i_m_aready;
+  assign out_free = !out_valid_r || out_hs;
+
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      iss_cand[i] = ((ready_vec[i] && !(i_inv_valid && xlated_r[i])) || res_ready_vec[i])
+                 && order_ok[i] && idt_issue_ok[i] && aw_ok[i];
+    end
+    if (IS_WRITE && err_valid_r) begin
+      iss_cand = '0;
+    end
+  end
+
+  assign iss_sel = oldest(iss_cand, older_r);
+  assign iss_go  = out_free && (|iss_cand);
+
+  // Mux the issued burst, taking the page straight from the TLB on a hit this cycle
+  always_comb begin
+    iss_burst = '0;
+    iss_page  = '0;
+    iss_gen   = 1'b0;
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (iss_sel[i]) begin
+        iss_burst = iss_burst | burst_r[i];
+        iss_page  = iss_page | (res_vec[i] ? i_lookup_ppn : xaddr_r[i][PA_W-1:PAGE_OFS_W]);
+        iss_gen   = iss_gen | gen_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_id_r    <= '0;
+      out_addr_r  <= '0;
+      out_len_r   <= '0;
+      out_size_r  <= '0;
+      out_burst_r <= '0;
+      out_prot_r  <= '0;
+      out_user_r  <= '0;
+    end else if (iss_go) begin
+      out_valid_r <= 1'b1;
+      out_id_r    <= iss_burst.id;
+      out_addr_r  <= {iss_page, iss_burst.addr[PAGE_OFS_W-1:0]};
+      out_len_r   <= iss_burst.len;
+      out_size_r  <= iss_burst.size;
+      out_burst_r <= iss_burst.burst;
+      out_prot_r  <= iss_burst.prot;
+      out_user_r  <= iss_burst.user;
+    end else if (out_hs) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  // An AW waits for room in the W decision FIFO, which only this queue fills
+  assign o_m_avalid = out_valid_r && (!IS_WRITE || i_wdec_ready) && i_rst_n;
+  assign o_m_aid    = out_id_r;
+  assign o_m_aaddr  = out_addr_r;
+  assign o_m_alen   = out_len_r;
+  assign o_m_asize  = out_size_r;
+  assign o_m_aburst = out_burst_r;
+  assign o_m_aprot  = out_prot_r;
+  assign o_m_auser  = out_user_r;
+
+  // Release a reported fault once its ID is idle; a write fault waits for an empty issue register
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      err_cand[i] = fault_vec[i] && reported_r[i] && order_ok[i] && idt_idle[i] && aw_ok[i]
+                 && !(IS_WRITE && out_valid_r);
+    end
+  end
+
+  assign err_sel = oldest(err_cand, older_r);
+  assign err_hs  = o_err_valid && i_err_ready;
+  assign err_go  = (!err_valid_r || err_hs) && (|err_cand) && idt_free;
+
+  always_comb begin
+    err_burst = '0;
+    err_gen   = 1'b0;
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (err_sel[i]) begin
+        err_burst = err_burst | burst_r[i];
+        err_gen   = err_gen | gen_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_id_r    <= '0;
+      err_len_r   <= '0;
+    end else if (err_go) begin
+      err_valid_r <= 1'b1;
+      err_id_r    <= err_burst.id;
+      err_len_r   <= err_burst.len;
+    end else if (err_hs) begin
+      err_valid_r <= 1'b0;
+    end
+  end
+
+  // A write fault hands over its response and its drop decision in one cycle
+  assign o_err_valid = err_valid_r && (!IS_WRITE || i_wdec_ready) && i_rst_n;
+  assign o_err_id    = err_id_r;
+  assign o_err_len   = err_len_r;
+
+  assign o_wdec_valid = IS_WRITE && i_rst_n
+                     && ((out_valid_r && i_m_aready) || (err_valid_r && i_err_ready));
+  assign o_wdec_drop  = err_valid_r;
+
+  // Report each fault once, oldest first
+  assign rep_cand = fault_vec & ~reported_r;
+  assign rep_sel  = oldest(rep_cand, older_r);
+
+  always_comb begin
+    rep_rec = '0;
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (rep_sel[i]) begin
+        rep_rec.fault      = synd_r[i].fault;
+        rep_rec.global_rec = synd_r[i].global_rec;
+        rep_rec.ctx        = ctx_r[i];
+        rep_rec.stage2     = synd_r[i].stage2;
+        rep_rec.level      = synd_r[i].level;
+        rep_rec.s1walk     = synd_r[i].s1walk;
+        rep_rec.stream     = burst_r[i].user[TAG_W+:STREAM_W];
+        rep_rec.id         = FAULT_ID_W'(burst_r[i].id);
+        rep_rec.va         = burst_r[i].addr;
+        rep_rec.ipa        = xaddr_r[i];
+      end
+    end
+    rep_rec.write = IS_WRITE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= 1'b0;
+      fault_r       <= '0;
+    end else begin
+      fault_valid_r <= |rep_cand;
+      if (|rep_cand) begin
+        fault_r <= rep_rec;
+      end
+    end
+  end
+
+  assign o_fault_valid = fault_valid_r && i_rst_n;
+  assign o_fault       = fault_r;
+
+  // Entries leave on issue or on the fault hand-off
+  assign leave     = (iss_go ? iss_sel : '0) | (err_go ? err_sel : '0);
+  assign valid_nxt = (valid_r & ~leave) | alloc_vec;
+
+  // Age and same-ID rows are written on entry, and a leaving entry's column is cleared
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (alloc_vec[i]) begin
+        older_nxt[i] = valid_r & ~leave;
+        dep_nxt[i]   = same_id & ~leave;
+      end else if (leave[i]) begin
+        older_nxt[i] = '0;
+        dep_nxt[i]   = '0;
+      end else begin
+        older_nxt[i] = older_r[i] & ~leave;
+        dep_nxt[i]   = dep_r[i] & ~leave;
+      end
+    end
+  end
+
+  // Entry state updates
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      logic                  s1_ok;
+      logic                  s2_ok;
+      logic [PAGE_OFS_W-1:0] offset;
+
+      state_nxt[i]    = state_r[i];
+      xlated_nxt[i]   = xlated_r[i];
+      reported_nxt[i] = reported_r[i];
+      aw_clr_nxt[i]   = aw_clr_r[i] || (i_aw_out_cnt == aw_snap_r[i]);
+      slot_nxt[i]     = slot_r[i];
+      xaddr_nxt[i]    = xaddr_r[i];
+      synd_nxt[i]     = synd_r[i];
+
+      offset = burst_r[i].addr[PAGE_OFS_W-1:0];
+      s1_ok  = s1_perm_ok(i_walk_done.perm, burst_r[i].prot, IS_WRITE);
+      s2_ok  = s2_perm_ok(i_walk_done.perm, burst_r[i].prot, IS_WRITE);
+
+      if (alloc_vec[i]) begin
+        xlated_nxt[i]   = 1'b0;
+        reported_nxt[i] = 1'b0;
+        aw_clr_nxt[i]   = (i_aw_acc_cnt == i_aw_out_cnt);
+        synd_nxt[i]     = in_synd;
+        if (in_synd.fault != FAULT_NONE) begin
+          state_nxt[i] = ST_FAULT;
+          xaddr_nxt[i] = '0;
+        end else begin
+          state_nxt[i] = in_translate ? ST_LOOKUP : ST_READY;
+          xaddr_nxt[i] = i_aaddr[PA_W-1:0];
+        end
+      end else begin
+        unique case (state_r[i])
+          ST_RELOOK: begin
+            if (lk_re && lk_sel[i]) begin
+              state_nxt[i] = ST_LOOKUP;
+            end
+          end
+          ST_LOOKUP: begin
+            if (res_vec[i]) begin
+              if (!res_ok) begin
+                state_nxt[i] = ST_MISS;
+              end else begin
+                state_nxt[i]  = i_inv_valid ? ST_RELOOK : ST_READY;
+                xlated_nxt[i] = 1'b1;
+                xaddr_nxt[i]  = {i_lookup_ppn, PAGE_OFS_W'(0)};
+              end
+            end
+          end
+          ST_MISS: begin
+            if (wk_go && wk_sel[i]) begin
+              state_nxt[i] = ST_WALK_REQ;
+            end
+          end
+          ST_WALK_REQ: begin
+            if (wk_acc && (wk_idx_r == IDX_W'(i))) begin
+              state_nxt[i] = ST_WALK;
+              slot_nxt[i]  = i_walk_slot;
+            end
+          end
+          ST_WALK: begin
+            if (walk_take[i]) begin
+              state_nxt[i]  = ST_FAULT;
+              synd_nxt[i]   = '{fault: FAULT_PERMISSION, global_rec: 1'b0, stage2: 1'b0,
+                                level: i_walk_done.s1_level, s1walk: 1'b0};
+              xaddr_nxt[i]  = '0;
+              if (i_walk_done.fault != FAULT_NONE) begin
+                synd_nxt[i].fault  = i_walk_done.fault;
+                synd_nxt[i].stage2 = i_walk_done.fault_stage2;
+                synd_nxt[i].level  = i_walk_done.fault_level;
+                synd_nxt[i].s1walk = i_walk_done.fault_s1walk;
+                if (i_walk_done.fault_stage2 && i_walk_done.fault_s1walk) begin
+                  xaddr_nxt[i] = i_walk_done.fault_ipa;
+                end else if (i_walk_done.fault_stage2) begin
+                  xaddr_nxt[i] = {i_walk_done.fault_ipa[IPA_W-1:PAGE_OFS_W], offset};
+                end
+              end else if (!s1_ok) begin
+                xaddr_nxt[i] = '0;
+              end else if (!s2_ok) begin
+                synd_nxt[i].stage2 = 1'b1;
+                synd_nxt[i].level  = i_walk_done.s2_level;
+                xaddr_nxt[i]       = {i_walk_done.ipa_ppn, offset};
+              end else begin
+                state_nxt[i]  = ST_READY;
+                xlated_nxt[i] = 1'b1;
+                xaddr_nxt[i]  = {i_walk_done.ppn, PAGE_OFS_W'(0)};
+              end
+            end
+          end
+          ST_READY: begin
+            if (i_inv_valid && xlated_r[i]) begin
+              state_nxt[i] = ST_RELOOK;
+            end
+          end
+          ST_FAULT: begin
+            if (rep_sel[i]) begin
+              reported_nxt[i] = 1'b1;
+            end
+          end
+          default: begin
+            state_nxt[i] = state_r[i];
+          end
+        endcase
+      end
+    end
+  end
+
+  // Free count for the next cycle, with this cycle's entries and departures; an invalidation and
+  // pending re-lookups hold new bursts off so that they get the lookup port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aready_r <= 1'b0;
+    end else begin
+      aready_r <= !(&valid_nxt) && !i_inv_valid && !(|(relook_vec & ~(lk_re ? lk_sel : '0)));
+    end
+  end
+
+  assign o_aready = aready_r && i_rst_n;
+
+  // Entry control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r    <= '0;
+      older_r    <= '0;
+      dep_r      <= '0;
+      xlated_r   <= '0;
+      reported_r <= '0;
+      aw_clr_r   <= '0;
+      for (int i = 0; i < NUM_Q; i++) begin
+        state_r[i] <= ST_READY;
+      end
+    end else begin
+      valid_r    <= valid_nxt;
+      older_r    <= older_nxt;
+      dep_r      <= dep_nxt;
+      xlated_r   <= xlated_nxt;
+      reported_r <= reported_nxt;
+      aw_clr_r   <= aw_clr_nxt;
+      for (int i = 0; i < NUM_Q; i++) begin
+        state_r[i] <= state_nxt[i];
+      end
+    end
+  end
+
+  // Entry payload, written on entry and on each translation step
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (alloc_vec[i]) begin
+        burst_r[i]   <= in_burst;
+        gen_r[i]     <= i_gen;
+        ctx_r[i]     <= in_ctx;
+        pf_en_r[i]   <= in_pf_en && i_enable;
+        aw_snap_r[i] <= i_aw_acc_cnt;
+      end
+      slot_r[i]  <= slot_nxt[i];
+      xaddr_r[i] <= xaddr_nxt[i];
+      synd_r[i]  <= synd_nxt[i];
+    end
+  end
+
+  // ID table
+  clb_mmu_req_idt #(
+    .ID_W(ID_W),
+    .NUM_Q(NUM_Q),
+    .NUM_IDT(NUM_IDT),
+    .CNT_W(IDT_CNT_W)
+  ) u_idt (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_entry_id(entry_id),
+    .i_entry_gen(gen_r),
+    .i_err_waiting(|err_cand),
+    .o_issue_ok(idt_issue_ok),
+    .o_idle(idt_idle),
+    .o_free(idt_free),
+    .i_issue_valid(iss_go),
+    .i_issue_sel(iss_sel),
+    .i_issue_id(iss_burst.id),
+    .i_issue_gen(iss_gen),
+    .i_err_valid(err_go),
+    .i_err_id(err_burst.id),
+    .i_err_gen(err_gen),
+    .i_done_valid(i_done_valid),
+    .i_done_id(i_done_id),
+    .i_gen(i_gen),
+    .o_gen_busy(idt_gen_busy)
+  );
+
+  assign o_gen_busy[0] = idt_gen_busy[0] || (|(valid_r & ~gen_r));
+  assign o_gen_busy[1] = idt_gen_busy[1] || (|(valid_r & gen_r));
+
+  // AW progress for CTRL.AR_AFTER_AW, counted on the downstream handshake or the fault hand-off
+  assign aw_out = out_hs || err_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_acc_cnt_r <= '0;
+      aw_out_cnt_r <= '0;
+    end else if (IS_WRITE) begin
+      aw_acc_cnt_r <= aw_acc_cnt_r + AW_CNT_W'(accept);
+      aw_out_cnt_r <= aw_out_cnt_r + AW_CNT_W'(aw_out);
+    end
+  end
+
+  assign o_aw_acc_cnt = aw_acc_cnt_r;
+  assign o_aw_out_cnt = aw_out_cnt_r;
+
+`ifndef SYNTHESIS
+  logic age_ok;
+  logic dep_ok;
+
+  // Age pairs are exact among valid entries, and same-ID bits are a subset of them
+  always_comb begin
+    age_ok = 1'b1;
+    dep_ok = 1'b1;
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (older_r[i][i] || (older_r[i] & ~valid_r) != '0 || (dep_r[i] & ~older_r[i]) != '0) begin
+        age_ok = 1'b0;
+      end
+      if (!valid_r[i] && (older_r[i] != '0 || dep_r[i] != '0)) begin
+        age_ok = 1'b0;
+      end
+      for (int j = 0; j < NUM_Q; j++) begin
+        if (i != j && valid_r[i] && valid_r[j] && (older_r[i][j] == older_r[j][i])) begin
+          age_ok = 1'b0;
+        end
+        if (valid_r[i] && valid_r[j] && older_r[i][j]
+            && ((burst_r[i].id == burst_r[j].id) != dep_r[i][j])) begin
+          dep_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // verilog_format: off
+  // Ready and valid low through reset
+  reset_quiet_a : assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_aready && !o_m_avalid && !o_err_valid && !o_walk_valid && !o_lookup_valid
+      && !o_fault_valid && !o_wdec_valid);
+
+  // Upstream masters hold a burst until it is accepted
+  up_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_avalid && !o_aready |=> i_avalid && $stable(i_aid) && $stable(i_aaddr) && $stable(i_alen)
+      && $stable(i_asize) && $stable(i_aburst) && $stable(i_aprot) && $stable(i_auser));
+
+  // A burst is accepted only into a free entry
+  accept_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aready |-> !(&valid_r));
+
+  age_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    age_ok);
+
+  dep_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dep_ok);
+
+  // Downstream and hand-off requests hold until taken
+  out_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_avalid && !i_m_aready |=> o_m_avalid && $stable(o_m_aid) && $stable(o_m_aaddr)
+      && $stable(o_m_alen) && $stable(o_m_asize) && $stable(o_m_aburst) && $stable(o_m_aprot)
+      && $stable(o_m_auser));
+
+  out_held_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid_r && !out_hs |=> out_valid_r && $stable(out_addr_r) && $stable(out_id_r));
+
+  // The W decision FIFO loses room only to this queue's pushes, which keeps o_m_avalid from falling
+  wdec_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    IS_WRITE && i_wdec_ready && !o_wdec_valid |=> i_wdec_ready);
+
+  err_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err_valid && !i_err_ready |=> o_err_valid && $stable(o_err_id) && $stable(o_err_len));
+
+  walk_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wk_valid_r && !i_walk_ready |=> wk_valid_r && $stable(o_walk_req));
+
+  // Pipelines point at entries in the matching state
+  lookup_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_valid_r |-> valid_r[res_idx_r] && (state_r[res_idx_r] == ST_LOOKUP));
+
+  walk_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wk_valid_r |-> valid_r[wk_idx_r] && (state_r[wk_idx_r] == ST_WALK_REQ));
+
+  alloc_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (alloc_vec & valid_r) == '0);
+
+  leave_valid_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (leave & ~valid_r) == '0 && (!(iss_go && err_go) || (iss_sel != err_sel)));
+
+  // Nothing issues on a TLB translation in the cycle an invalidation takes effect
+  inv_issue_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    iss_go && i_inv_valid |-> !(|(iss_sel & (xlated_r | res_vec))));
+
+  // A write issues only from the head, and its forward and drop decisions never meet
+  write_head_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    iss_go |-> !IS_WRITE || (|(iss_sel & head_vec)));
+
+  write_excl_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !IS_WRITE || !(out_valid_r && err_valid_r));
+
+  // A read issues with no older entry of its ID
+  read_order_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    iss_go |-> !(|(iss_sel & ~order_ok)));
+
+  // AR after AW: every earlier AW has gone when a read leaves
+  ar_after_aw_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ar_after_aw && (iss_go || err_go) |-> !(|(leave & ~aw_ok)));
+
+  aw_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (aw_acc_cnt_r - aw_out_cnt_r) <= AW_CNT_W'(NUM_Q + 2));
+
+  // Faults leave only once reported
+  err_reported_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_go |-> |(err_sel & reported_r));
+  // verilog_format: on
+`endif
+
 endmodule

@@ -1,0 +1,242 @@
+// Translation queue ID table
+
+module clb_mmu_req_idt #(
+  parameter int ID_W = 8,
+  parameter int NUM_Q = 16,
+  parameter int NUM_IDT = 16,
+  parameter int CNT_W = 8
+) (
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+
+  // Per queue entry checks
+  input  logic [NUM_Q-1:0][ID_W-1:0] i_entry_id,
+  input  logic [NUM_Q-1:0]           i_entry_gen,
+  input  logic                       i_err_waiting,
+  output logic [NUM_Q-1:0]           o_issue_ok,
+  output logic [NUM_Q-1:0]           o_idle,
+  output logic                       o_free,
+
+  // Burst issued downstream
+  input  logic                       i_issue_valid,
+  input  logic [NUM_Q-1:0]           i_issue_sel,
+  input  logic [ID_W-1:0]            i_issue_id,
+  input  logic                       i_issue_gen,
+
+  // Faulting burst handed to the local responses
+  input  logic                       i_err_valid,
+  input  logic [ID_W-1:0]            i_err_id,
+  input  logic                       i_err_gen,
+
+  // Upstream response sent
+  input  logic                       i_done_valid,
+  input  logic [ID_W-1:0]            i_done_id,
+
+  input  logic                       i_gen,
+  output logic [1:0]                 o_gen_busy
+);
+
+  localparam int NUM_GEN = 2;
+  localparam logic [CNT_W-1:0] CNT_MAX = '1;
+
+  logic [NUM_IDT-1:0]                           valid_r;
+  logic [NUM_IDT-1:0][ID_W-1:0]                 id_r;
+  logic [NUM_IDT-1:0]                           err_r;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_r;
+
+  logic [NUM_IDT-1:0]                           valid_nxt;
+  logic [NUM_IDT-1:0][ID_W-1:0]                 id_nxt;
+  logic [NUM_IDT-1:0]                           err_nxt;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_nxt;
+
+  logic [NUM_Q-1:0][NUM_IDT-1:0]                entry_hit;
+  logic [NUM_GEN-1:0][NUM_IDT-1:0]              room;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0]              nonzero;
+  logic [NUM_IDT-1:0]                           free;
+  logic [NUM_IDT-1:0]                           free_lo;
+  logic [NUM_IDT-1:0]                           free_hi;
+  logic                                         two_free;
+  logic                                         new_ok;
+  logic [NUM_IDT-1:0]                           issue_hit;
+  logic                                         issue_new;
+  logic [NUM_IDT-1:0]                           issue_alloc;
+  logic [NUM_IDT-1:0]                           err_alloc;
+  logic [NUM_IDT-1:0]                           done_hit;
+
+  // Lowest and highest set bit of a vector
+  function automatic logic [NUM_IDT-1:0] lowest(input logic [NUM_IDT-1:0] vec);
+    return vec & (~vec + 1'b1);
+  endfunction
+
+  function automatic logic [NUM_IDT-1:0] highest(input logic [NUM_IDT-1:0] vec);
+    logic [NUM_IDT-1:0] pick;
+    logic               found;
+    found = 1'b0;
+    for (int k = NUM_IDT - 1; k >= 0; k--) begin
+      pick[k] = vec[k] && !found;
+      found   = found || vec[k];
+    end
+    return pick;
+  endfunction
+
+  // Match every entry against the queue and the done ID
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      for (int k = 0; k < NUM_IDT; k++) begin
+        entry_hit[q][k] = valid_r[k] && (id_r[k] == i_entry_id[q]);
+      end
+    end
+    for (int k = 0; k < NUM_IDT; k++) begin
+      done_hit[k] = i_done_valid && valid_r[k] && (id_r[k] == i_done_id);
+      for (int g = 0; g < NUM_GEN; g++) begin
+        nonzero[k][g] = (cnt_r[k][g] != '0);
+        room[g][k]    = !err_r[k] && (cnt_r[k][g] != CNT_MAX);
+      end
+    end
+  end
+
+  // Keep a second free entry for a waiting fault, so a new ID never takes the last one from it
+  assign free     = ~valid_r;
+  assign free_lo  = lowest(free);
+  assign free_hi  = highest(free);
+  assign two_free = (free & (free - 1'b1)) != '0;
+  assign o_free   = |free;
+  assign new_ok   = i_err_waiting ? two_free : o_free;
+
+  // Per entry room for one more burst
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      o_idle[q]     = !(|entry_hit[q]);
+      o_issue_ok[q] = o_idle[q] ? new_ok : |(entry_hit[q] & room[i_entry_gen[q]]);
+    end
+  end
+
+  // Route the issue to its entry or a new one at the top, and a fault to a new one at the bottom
+  always_comb begin
+    issue_hit = '0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      issue_hit = issue_hit | (entry_hit[q] & {NUM_IDT{i_issue_sel[q]}});
+    end
+    issue_new   = !(|issue_hit);
+    issue_alloc = (i_issue_valid && issue_new) ? free_hi : '0;
+    err_alloc   = i_err_valid ? free_lo : '0;
+  end
+
+  // Count bursts in and out, oldest generation first on a done
+  always_comb begin
+    for (int k = 0; k < NUM_IDT; k++) begin
+      logic                 dec_gen;
+      logic [NUM_GEN-1:0]   inc;
+      logic [NUM_GEN-1:0]   dec;
+      dec_gen = nonzero[k][!i_gen] ? !i_gen : i_gen;
+      id_nxt[k]  = id_r[k];
+      err_nxt[k] = err_r[k];
+      for (int g = 0; g < NUM_GEN; g++) begin
+        inc[g] = ((i_issue_valid && (issue_hit[k] || issue_alloc[k])) && (i_issue_gen == 1'(g)))
+              || (err_alloc[k] && (i_err_gen == 1'(g)));
+        dec[g] = done_hit[k] && (dec_gen == 1'(g));
+        cnt_nxt[k][g] = cnt_r[k][g] + CNT_W'(inc[g]) - CNT_W'(dec[g]);
+      end
+      if (issue_alloc[k]) begin
+        id_nxt[k]  = i_issue_id;
+        err_nxt[k] = 1'b0;
+      end
+      if (err_alloc[k]) begin
+        id_nxt[k]  = i_err_id;
+        err_nxt[k] = 1'b1;
+      end
+      valid_nxt[k] = (cnt_nxt[k] != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      id_r    <= '0;
+      err_r   <= '0;
+      cnt_r   <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      id_r    <= id_nxt;
+      err_r   <= err_nxt;
+      cnt_r   <= cnt_nxt;
+    end
+  end
+
+  // Generations still counted
+  always_comb begin
+    o_gen_busy = '0;
+    for (int k = 0; k < NUM_IDT; k++) begin
+      o_gen_busy = o_gen_busy | nonzero[k];
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic               ids_unique;
+  logic               counts_clean;
+  logic [NUM_IDT-1:0] err_id_hit;
+
+  // Entries already holding the faulting ID
+  always_comb begin
+    for (int k = 0; k < NUM_IDT; k++) begin
+      err_id_hit[k] = valid_r[k] && (id_r[k] == i_err_id);
+    end
+  end
+
+  // Valid entries hold distinct IDs, free entries hold no count
+  always_comb begin
+    ids_unique   = 1'b1;
+    counts_clean = 1'b1;
+    for (int a = 0; a < NUM_IDT; a++) begin
+      if (valid_r[a] != (|nonzero[a])) begin
+        counts_clean = 1'b0;
+      end
+      if (err_r[a] && valid_r[a] && ((cnt_r[a][0] + cnt_r[a][1]) != CNT_W'(1))) begin
+        counts_clean = 1'b0;
+      end
+      for (int b = a + 1; b < NUM_IDT; b++) begin
+        if (valid_r[a] && valid_r[b] && (id_r[a] == id_r[b])) begin
+          ids_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // verilog_format: off
+  ids_unique_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ids_unique);
+
+  counts_clean_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    counts_clean);
+
+  // A done always finds its ID, and never in an empty generation pair
+  done_hit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_valid |-> $onehot(done_hit));
+
+  // Issues only where the checks allowed them
+  issue_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |-> $onehot(i_issue_sel) && |(i_issue_sel & o_issue_ok));
+
+  issue_hit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |-> $onehot0(issue_hit));
+
+  err_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_err_valid |-> o_free && i_err_waiting);
+
+  err_new_id_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_err_valid |-> !(|err_id_hit));
+
+  // A fault and a new ID never take the same entry
+  alloc_apart_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (issue_alloc & err_alloc) == '0);
+
+  alloc_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((issue_alloc | err_alloc) & valid_r) == '0);
+
+  // No issue of an ID whose fault response is still pending
+  issue_err_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |-> !(|(issue_hit & err_r)));
+  // verilog_format: on
+`endif
+
+endmodule
