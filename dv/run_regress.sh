@@ -58,7 +58,8 @@ run_one() {
 
   # CPU seconds of the run, from the shell's account of its children
   local cpu
-  cpu=$(times | awk 'NR == 2 {split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5}')
+  times >"$log.cpu"
+  cpu=$(awk 'NR == 2 {split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5}' "$log.cpu")
   if [ "$ok" = 1 ]; then
     echo "RESULT $test $build $seed PASS ${cpu}s"
   else
