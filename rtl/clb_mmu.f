@@ -8,6 +8,8 @@ rtl/clb_mmu_ptw_cfg.sv
 rtl/clb_mmu_ptw_slot.sv
 rtl/clb_mmu_ptw.sv
 rtl/clb_mmu_req_idt.sv
+rtl/clb_mmu_req_age.sv
+rtl/clb_mmu_req_walk.sv
 rtl/clb_mmu_req.sv
 rtl/clb_mmu_wdat.sv
 rtl/clb_mmu_resp.sv

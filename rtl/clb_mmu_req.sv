@@ -130,8 +130,6 @@ module clb_mmu_req
   // Entries
   logic [NUM_Q-1:0]              valid_r;
   entry_state_e                  state_r [NUM_Q];
-  logic [NUM_Q-1:0][NUM_Q-1:0]   older_r;
-  logic [NUM_Q-1:0][NUM_Q-1:0]   dep_r;
   logic [NUM_Q-1:0]              xlated_r;
   logic [NUM_Q-1:0]              reported_r;
   logic [NUM_Q-1:0]              aw_clr_r;
@@ -146,8 +144,6 @@ module clb_mmu_req
 
   logic [NUM_Q-1:0]              valid_nxt;
   entry_state_e                  state_nxt [NUM_Q];
-  logic [NUM_Q-1:0][NUM_Q-1:0]   older_nxt;
-  logic [NUM_Q-1:0][NUM_Q-1:0]   dep_nxt;
   logic [NUM_Q-1:0]              xlated_nxt;
   logic [NUM_Q-1:0]              reported_nxt;
   logic [NUM_Q-1:0]              aw_clr_nxt;
@@ -194,23 +190,17 @@ module clb_mmu_req
   logic [NUM_Q-1:0]              res_ready_vec;
 
   // Walk requests
-  logic                          wk_valid_r;
-  logic [IDX_W-1:0]              wk_idx_r;
-  logic [CTX_W-1:0]              wk_ctx_r;
-  logic [VPN_W-1:0]              wk_vpn_r;
-  logic                          hint_valid_r;
-  logic [CTX_W-1:0]              hint_ctx_r;
-  logic [VPN_W-1:0]              hint_vpn_r;
-  logic                          hint_set;
-  logic                          wk_acc;
-  logic                          hint_acc;
-  logic                          wk_go;
   logic [NUM_Q-1:0]              miss_vec;
-  logic [NUM_Q-1:0]              wk_sel;
-  logic [IDX_W-1:0]              wk_sel_idx;
   logic [NUM_Q-1:0]              walk_take;
+  logic                          walk_accept;
+  logic [IDX_W-1:0]              walk_accept_idx;
+  logic                          hint_set;
+  logic [NUM_Q-1:0][VPN_W-1:0]   entry_vpn;
+  logic [NUM_Q-1:0]              walk_done_take;
 
   // Per entry conditions
+  logic [NUM_Q-1:0][NUM_Q-1:0]   older;
+  logic [NUM_Q-1:0]              id_head;
   logic [NUM_Q-1:0]              ready_vec;
   logic [NUM_Q-1:0]              fault_vec;
   logic [NUM_Q-1:0]              head_vec;
@@ -270,11 +260,10 @@ module clb_mmu_req
   assign walk_done_unused = ^{i_walk_done.size, i_walk_done.s1_size};
 
   // Oldest requester by the age matrix
-  function automatic logic [NUM_Q-1:0] oldest(input logic [NUM_Q-1:0] req,
-                                              input logic [NUM_Q-1:0][NUM_Q-1:0] older);
+  function automatic logic [NUM_Q-1:0] oldest(input logic [NUM_Q-1:0] req, input logic [NUM_Q-1:0][NUM_Q-1:0] age);
     logic [NUM_Q-1:0] grant;
     for (int i = 0; i < NUM_Q; i++) begin
-      grant[i] = req[i] && !(|(req & older[i]));
+      grant[i] = req[i] && !(|(req & age[i]));
     end
     return grant;
   endfunction
@@ -356,8 +345,9 @@ module clb_mmu_req
 
   always_comb begin
     for (int j = 0; j < NUM_Q; j++) begin
-      same_id[j]  = valid_r[j] && (burst_r[j].id == i_aid);
-      entry_id[j] = burst_r[j].id;
+      same_id[j]   = valid_r[j] && (burst_r[j].id == i_aid);
+      entry_id[j]  = burst_r[j].id;
+      entry_vpn[j] = burst_r[j].addr[VA_W-1:PAGE_OFS_W];
     end
   end
 
@@ -368,17 +358,16 @@ module clb_mmu_req
       miss_vec[i]   = valid_r[i] && (state_r[i] == ST_MISS);
       ready_vec[i]  = valid_r[i] && (state_r[i] == ST_READY);
       fault_vec[i]  = valid_r[i] && (state_r[i] == ST_FAULT);
-      head_vec[i]   = valid_r[i] && !(|older_r[i]);
-      order_ok[i]   = IS_WRITE ? head_vec[i] : !(|dep_r[i]);
+      order_ok[i]   = IS_WRITE ? head_vec[i] : id_head[i];
       aw_ok[i]      = !i_ar_after_aw || aw_clr_r[i] || (i_aw_out_cnt == aw_snap_r[i]);
-      walk_take[i]  = i_walk_done_valid && valid_r[i] && (state_r[i] == ST_WALK)
+      walk_done_take[i] = i_walk_done_valid && valid_r[i] && (state_r[i] == ST_WALK)
                    && (slot_r[i] == i_walk_done_slot);
     end
   end
 
   // Lookup requests: a new burst first, then re-lookups after an invalidation
   assign lk_new     = accept && in_translate;
-  assign lk_sel     = oldest(relook_vec, older_r);
+  assign lk_sel     = oldest(relook_vec, older);
   assign lk_sel_idx = encode(lk_sel);
   assign lk_re      = !lk_new && (|relook_vec);
 
@@ -424,50 +413,28 @@ module clb_mmu_req
   assign res_ok        = i_lookup_hit && i_lookup_perm_ok;
   assign res_ready_vec = (res_ok && !i_inv_valid) ? res_vec : '0;
 
-  // Walk requests: one demand request held until taken, and a first-use hint sent when idle
-  assign wk_acc     = wk_valid_r && i_walk_ready;
-  assign hint_acc   = !wk_valid_r && hint_valid_r && i_walk_ready;
-  assign wk_sel     = oldest(miss_vec, older_r);
-  assign wk_sel_idx = encode(wk_sel);
-  assign wk_go      = (!wk_valid_r || wk_acc) && (|miss_vec);
-  assign hint_set   = res_valid_r && i_lookup_hit && i_lookup_first_use && pf_en_r[res_idx_r];
+  // Walk requests, oldest miss first, and a first-use hint for the prefetcher
+  assign hint_set = res_valid_r && i_lookup_hit && i_lookup_first_use && pf_en_r[res_idx_r];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wk_valid_r   <= 1'b0;
-      wk_idx_r     <= '0;
-      wk_ctx_r     <= '0;
-      wk_vpn_r     <= '0;
-      hint_valid_r <= 1'b0;
-      hint_ctx_r   <= '0;
-      hint_vpn_r   <= '0;
-    end else begin
-      if (wk_go) begin
-        wk_valid_r <= 1'b1;
-        wk_idx_r   <= wk_sel_idx;
-        wk_ctx_r   <= ctx_r[wk_sel_idx];
-        wk_vpn_r   <= burst_r[wk_sel_idx].addr[VA_W-1:PAGE_OFS_W];
-      end else if (wk_acc) begin
-        wk_valid_r <= 1'b0;
-      end
-      if (hint_set) begin
-        hint_valid_r <= 1'b1;
-        hint_ctx_r   <= ctx_r[res_idx_r];
-        hint_vpn_r   <= burst_r[res_idx_r].addr[VA_W-1:PAGE_OFS_W];
-      end else if (hint_acc) begin
-        hint_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_walk_valid = (wk_valid_r || hint_valid_r) && i_rst_n;
-
-  always_comb begin
-    o_walk_req = '{ctx: hint_ctx_r, vpn: hint_vpn_r, hint: 1'b1};
-    if (wk_valid_r) begin
-      o_walk_req = '{ctx: wk_ctx_r, vpn: wk_vpn_r, hint: 1'b0};
-    end
-  end
+  clb_mmu_req_walk #(
+    .NUM_Q(NUM_Q)
+  ) u_walk (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_miss(miss_vec),
+    .i_older(older),
+    .i_entry_ctx(ctx_r),
+    .i_entry_vpn(entry_vpn),
+    .o_take(walk_take),
+    .o_accept(walk_accept),
+    .o_accept_idx(walk_accept_idx),
+    .i_hint_valid(hint_set),
+    .i_hint_ctx(ctx_r[res_idx_r]),
+    .i_hint_vpn(entry_vpn[res_idx_r]),
+    .o_walk_valid(o_walk_valid),
+    .o_walk_req(o_walk_req),
+    .i_walk_ready(i_walk_ready)
+  );
 
   // Issue downstream: reads oldest first with no older entry of their ID, writes from the head only
   assign out_hs   = o_m_avalid && i_m_aready;
@@ -483,7 +450,7 @@ module clb_mmu_req
     end
   end
 
-  assign iss_sel = oldest(iss_cand, older_r);
+  assign iss_sel = oldest(iss_cand, older);
   assign iss_go  = out_free && (|iss_cand);
 
   // Mux the issued burst, taking the page straight from the TLB on a hit this cycle
@@ -542,7 +509,7 @@ module clb_mmu_req
     end
   end
 
-  assign err_sel = oldest(err_cand, older_r);
+  assign err_sel = oldest(err_cand, older);
   assign err_hs  = o_err_valid && i_err_ready;
   assign err_go  = (!err_valid_r || err_hs) && (|err_cand) && idt_free;
 
@@ -582,7 +549,7 @@ module clb_mmu_req
 
   // Report each fault once, oldest first
   assign rep_cand = fault_vec & ~reported_r;
-  assign rep_sel  = oldest(rep_cand, older_r);
+  assign rep_sel  = oldest(rep_cand, older);
 
   always_comb begin
     rep_rec = '0;
@@ -622,21 +589,20 @@ module clb_mmu_req
   assign leave     = (iss_go ? iss_sel : '0) | (err_go ? err_sel : '0);
   assign valid_nxt = (valid_r & ~leave) | alloc_vec;
 
-  // Age and same-ID rows are written on entry, and a leaving entry's column is cleared
-  always_comb begin
-    for (int i = 0; i < NUM_Q; i++) begin
-      if (alloc_vec[i]) begin
-        older_nxt[i] = valid_r & ~leave;
-        dep_nxt[i]   = same_id & ~leave;
-      end else if (leave[i]) begin
-        older_nxt[i] = '0;
-        dep_nxt[i]   = '0;
-      end else begin
-        older_nxt[i] = older_r[i] & ~leave;
-        dep_nxt[i]   = dep_r[i] & ~leave;
-      end
-    end
-  end
+  // Age and same-ID order
+  clb_mmu_req_age #(
+    .NUM_Q(NUM_Q)
+  ) u_age (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(valid_r),
+    .i_alloc(alloc_vec),
+    .i_same_id(same_id),
+    .i_leave(leave),
+    .o_older(older),
+    .o_head(head_vec),
+    .o_id_head(id_head)
+  );
 
   // Entry state updates
   always_comb begin
@@ -688,18 +654,18 @@ module clb_mmu_req
             end
           end
           ST_MISS: begin
-            if (wk_go && wk_sel[i]) begin
+            if (walk_take[i]) begin
               state_nxt[i] = ST_WALK_REQ;
             end
           end
           ST_WALK_REQ: begin
-            if (wk_acc && (wk_idx_r == IDX_W'(i))) begin
+            if (walk_accept && (walk_accept_idx == IDX_W'(i))) begin
               state_nxt[i] = ST_WALK;
               slot_nxt[i]  = i_walk_slot;
             end
           end
           ST_WALK: begin
-            if (walk_take[i]) begin
+            if (walk_done_take[i]) begin
               state_nxt[i]  = ST_FAULT;
               synd_nxt[i]   = '{fault: FAULT_PERMISSION, global_rec: 1'b0, stage2: 1'b0,
                                 level: i_walk_done.s1_level, s1walk: 1'b0};
@@ -761,8 +727,6 @@ module clb_mmu_req
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r    <= '0;
-      older_r    <= '0;
-      dep_r      <= '0;
       xlated_r   <= '0;
       reported_r <= '0;
       aw_clr_r   <= '0;
@@ -771,8 +735,6 @@ module clb_mmu_req
       end
     end else begin
       valid_r    <= valid_nxt;
-      older_r    <= older_nxt;
-      dep_r      <= dep_nxt;
       xlated_r   <= xlated_nxt;
       reported_r <= reported_nxt;
       aw_clr_r   <= aw_clr_nxt;
@@ -846,26 +808,14 @@ module clb_mmu_req
   assign o_aw_out_cnt = aw_out_cnt_r;
 
 `ifndef SYNTHESIS
-  logic age_ok;
   logic dep_ok;
 
-  // Age pairs are exact among valid entries, and same-ID bits are a subset of them
+  // An entry with an older entry of its own ID is never the head of its ID
   always_comb begin
-    age_ok = 1'b1;
     dep_ok = 1'b1;
     for (int i = 0; i < NUM_Q; i++) begin
-      if (older_r[i][i] || (older_r[i] & ~valid_r) != '0 || (dep_r[i] & ~older_r[i]) != '0) begin
-        age_ok = 1'b0;
-      end
-      if (!valid_r[i] && (older_r[i] != '0 || dep_r[i] != '0)) begin
-        age_ok = 1'b0;
-      end
       for (int j = 0; j < NUM_Q; j++) begin
-        if (i != j && valid_r[i] && valid_r[j] && (older_r[i][j] == older_r[j][i])) begin
-          age_ok = 1'b0;
-        end
-        if (valid_r[i] && valid_r[j] && older_r[i][j]
-            && ((burst_r[i].id == burst_r[j].id) != dep_r[i][j])) begin
+        if (valid_r[i] && valid_r[j] && older[i][j] && (burst_r[i].id == burst_r[j].id) && id_head[i]) begin
           dep_ok = 1'b0;
         end
       end
@@ -887,9 +837,6 @@ module clb_mmu_req
   accept_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_aready |-> !(&valid_r));
 
-  age_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    age_ok);
-
   dep_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dep_ok);
 
@@ -904,26 +851,20 @@ module clb_mmu_req
 
   // The W decision FIFO loses room only to this queue's pushes, which keeps o_m_avalid from falling
   wdec_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    IS_WRITE && i_wdec_ready && !o_wdec_valid |=> i_wdec_ready);
+    i_wdec_ready && !o_wdec_valid |=> i_wdec_ready || !IS_WRITE);
 
   err_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid && $stable(o_err_id) && $stable(o_err_len));
-
-  walk_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wk_valid_r && !i_walk_ready |=> wk_valid_r && $stable(o_walk_req));
 
   // Pipelines point at entries in the matching state
   lookup_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_valid_r |-> valid_r[res_idx_r] && (state_r[res_idx_r] == ST_LOOKUP));
 
   walk_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wk_valid_r |-> valid_r[wk_idx_r] && (state_r[wk_idx_r] == ST_WALK_REQ));
+    walk_accept |-> valid_r[walk_accept_idx] && (state_r[walk_accept_idx] == ST_WALK_REQ));
 
-  alloc_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (alloc_vec & valid_r) == '0);
-
-  leave_valid_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (leave & ~valid_r) == '0 && (!(iss_go && err_go) || (iss_sel != err_sel)));
+  leave_apart_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(iss_go && err_go) || (iss_sel != err_sel));
 
   // Nothing issues on a TLB translation in the cycle an invalidation takes effect
   inv_issue_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
