@@ -16,6 +16,7 @@
     bit [39:0] pa;
     int        aw_before;
     int        epoch;
+    int        window;
     bit        ar_after_aw;
     logic [DATA_W-1:0] down_data[$];
     logic [1:0]        down_resp[$];
@@ -112,6 +113,7 @@
     t.b_seen = 0;
     t.aw_before = aw_before_cycle;
     t.epoch = model.epoch;
+    t.window = model.snapshot ? model.epoch : -1;
     t.ar_after_aw = model.cfg.ar_after_aw;
     o = model.translate(va, prot, write, int'(user[5:3]), 0);
     t.outcomes.push_back(o);
@@ -167,6 +169,20 @@
     if (!ok) begin
       tb_error($sformatf("downstream %s addr %010h prot %03b for %s", write ? "AW" : "AR", addr, prot, txn_str(t)));
       foreach (t.outcomes[i]) $display("    expected %s", outcome_str(t.outcomes[i]));
+    end
+
+    // Once the SYNC after a change has ended, a translation it removed may no longer reach memory
+    if (ok && t.window >= 0 && (!model.snapshot || model.epoch != t.window)) begin
+      outcome_t now_o;
+      bit now_ok;
+      now_ok = 0;
+      for (int old = 0; old <= int'(model.snapshot); old++) begin
+        now_o = model.translate(t.va, t.prot, t.write, int'(t.user[5:3]), old[0]);
+        if (now_o.fault == FAULT_NONE && now_o.pa == addr) now_ok = 1;
+      end
+      if (!now_ok)
+        tb_error($sformatf("downstream %s addr %010h for %s after the SYNC that removed its translation, now %s",
+                           write ? "AW" : "AR", addr, txn_str(t), outcome_str(now_o)));
     end
     if (len != t.len || size != t.size || burst != t.burst || user != t.user)
       tb_error($sformatf("downstream len %0d size %0d burst %0d user %02h for %s", len, size, burst, user,
