@@ -1132,9 +1132,26 @@ module clb_mmu_ptw_tb;
     if ($urandom_range(0, 499) == 0) gen <= !gen;
   endtask
 
+  // Hold every input idle while the walker and its partners are in reset
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n) step();
+    if (rst_n) begin
+      step();
+    end else begin
+      inv_valid <= 1'b0;
+      walk_valid <= '0;
+      walk_req <= '0;
+      probe_hit <= 1'b0;
+      wc_result_valid <= 1'b0;
+      wc_result <= '0;
+      walk_arready <= 1'b0;
+      walk_rvalid <= 1'b0;
+      walk_rid <= '0;
+      walk_rdata <= '0;
+      walk_rresp <= '0;
+      walk_rlast <= 1'b0;
+      gen <= 1'b0;
+    end
   end
 
   // Run a phase and let it drain
@@ -1167,19 +1184,6 @@ module clb_mmu_ptw_tb;
     cycle = 0;
     version = 0;
     traffic_on = 1'b0;
-    gen = 1'b0;
-    inv_valid = 1'b0;
-    walk_valid = '0;
-    walk_req = '0;
-    probe_hit = 1'b0;
-    wc_result_valid = 1'b0;
-    wc_result = '0;
-    walk_arready = 1'b0;
-    walk_rvalid = 1'b0;
-    walk_rid = '0;
-    walk_rdata = '0;
-    walk_rresp = '0;
-    walk_rlast = 1'b0;
     req_pct = 0;
     hint_pct = 0;
     arready_pct = 100;
@@ -1212,11 +1216,6 @@ module clb_mmu_ptw_tb;
     traffic_on = 1'b0;
     @(posedge clk);
     clear_models();
-    walk_valid <= '0;
-    walk_rvalid <= 1'b0;
-    inv_valid <= 1'b0;
-    wc_result_valid <= 1'b0;
-    probe_hit <= 1'b0;
     repeat (3) @(posedge clk);
     clear_models();
     rst_n <= 1'b1;
