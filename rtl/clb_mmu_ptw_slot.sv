@@ -549,6 +549,14 @@ module clb_mmu_ptw_slot
       end
     end
 
+    // End a stale prefetch walk that nobody waits on at the next step with nothing in flight
+    if (stale_now && !demand_r && ((state_nxt == ST_INIT) || (state_nxt == ST_S1_LOOKUP) ||
+                                   (state_nxt == ST_S1_ADDR) || (state_nxt == ST_S1_READ) ||
+                                   (state_nxt == ST_S2_START) || (state_nxt == ST_S2_LOOKUP) ||
+                                   (state_nxt == ST_S2_ADDR) || (state_nxt == ST_S2_READ))) begin
+      state_nxt = ST_DONE;
+    end
+
     // Drop the fills of a stale walk
     if (stale_now) begin
       fill1_pending_nxt = 1'b0;
