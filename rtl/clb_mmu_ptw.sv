@@ -664,12 +664,16 @@ module clb_mmu_ptw
     $error("walker pipelines assume TLB_PROBE_LAT 1 and WC_LOOKUP_LAT 2 or more");
   end
 
-  // A walk ends within this many cycles of its last descriptor read on the walk port
+  // A walk ends within this many cycles of its last descriptor read on the walk port; a walk that
+  // reads again asks for its next read well within the looser progress bound
   localparam int WALK_END_BOUND = 2 * NUM_WALK + 6;
+  localparam int WALK_STEP_BOUND = 4 * NUM_WALK + 8;
 
   logic                     dup_join;
   logic [NUM_WALK-1:0]      walk_armed_r;
   logic [NUM_WALK-1:0][7:0] walk_count_r;
+  logic                     finish_r;
+  logic [SLOT_W-1:0]        finish_slot_r;
   int                       pf_only;
 
   // Count the cycles from each slot's descriptor beat until it asks for another read or ends
@@ -685,6 +689,16 @@ module clb_mmu_ptw
         walk_count_r[s] <= walk_count_r[s] + 1'b1;
       end
     end
+  end
+
+  // Mark the cycle in which each walk, broadcast or not, leaves through the result register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      finish_r <= 1'b0;
+    end else begin
+      finish_r <= done_valid;
+    end
+    finish_slot_r <= encode(done_grant);
   end
 
   // Count the slots that only prefetch
@@ -709,7 +723,10 @@ module clb_mmu_ptw
   for (genvar s = 0; s < NUM_WALK; s++) begin : g_walk_end
     walk_end_bound_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (walk_armed_r[s] && slot_busy[s]) |-> (walk_count_r[s] <= 8'(WALK_END_BOUND)));
+      (walk_armed_r[s] && finish_r && (finish_slot_r == SLOT_W'(s))) |-> (walk_count_r[s] <= 8'(WALK_END_BOUND)));
+    walk_step_bound_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_armed_r[s] |-> (walk_count_r[s] <= 8'(WALK_STEP_BOUND)));
   end
 
   one_accept_a :
