@@ -104,7 +104,8 @@ module clb_mmu_req
     ST_WALK_REQ = 3'd3,
     ST_WALK     = 3'd4,
     ST_READY    = 3'd5,
-    ST_FAULT    = 3'd6
+    ST_FAULT    = 3'd6,
+    ST_ISSUED   = 3'd7
   } entry_state_e;
 
   // AXI fields of one burst
@@ -167,22 +168,20 @@ module clb_mmu_req
   burst_t                        in_burst;
   logic [NUM_Q-1:0]              free_vec;
   logic [NUM_Q-1:0]              alloc_vec;
-  logic [IDX_W-1:0]              alloc_idx;
   logic [NUM_Q-1:0]              same_id;
 
   // TLB lookup pipeline
   logic                          lk_valid_r;
-  logic [IDX_W-1:0]              lk_idx_r;
+  logic [NUM_Q-1:0]              lk_vec_r;
   logic [CTX_W-1:0]              lk_ctx_r;
   logic [VPN_W-1:0]              lk_vpn_r;
   logic [PROT_W-1:0]             lk_prot_r;
-  logic                          res1_valid_r;
-  logic [IDX_W-1:0]              res1_idx_r;
-  logic                          res_valid_r;
-  logic [IDX_W-1:0]              res_idx_r;
+  logic [NUM_Q-1:0]              res1_vec_r;
+  logic [NUM_Q-1:0]              res_vec_r;
   logic                          lk_new;
   logic                          lk_re;
   logic [NUM_Q-1:0]              relook_vec;
+  logic [NUM_Q-1:0]              lookup_vec;
   logic [NUM_Q-1:0]              lk_sel;
   logic [IDX_W-1:0]              lk_sel_idx;
   logic [NUM_Q-1:0]              res_vec;
@@ -195,6 +194,8 @@ module clb_mmu_req
   logic                          walk_accept;
   logic [IDX_W-1:0]              walk_accept_idx;
   logic                          hint_set;
+  logic [CTX_W-1:0]              hint_ctx;
+  logic [VPN_W-1:0]              hint_vpn;
   logic [NUM_Q-1:0][VPN_W-1:0]   entry_vpn;
   logic [NUM_Q-1:0]              walk_done_take;
 
@@ -208,7 +209,7 @@ module clb_mmu_req
   logic [NUM_Q-1:0]              aw_ok;
   logic [NUM_Q-1:0]              idt_issue_ok;
   logic [NUM_Q-1:0]              idt_idle;
-  logic                          idt_free;
+  logic                          idt_err_ok;
   logic [1:0]                    idt_gen_busy;
   logic [NUM_Q-1:0][ID_W-1:0]    entry_id;
 
@@ -226,6 +227,14 @@ module clb_mmu_req
   logic [NUM_Q-1:0]              iss_cand;
   logic [NUM_Q-1:0]              iss_sel;
   logic                          iss_go;
+  logic [NUM_Q-1:0]              issued_vec;
+  logic [NUM_Q-1:0]              write_load;
+  logic [NUM_Q-1:0]              out_sel_r;
+  logic                          out_pending_r;
+  logic                          out_xlated_r;
+  logic                          out_gen_r;
+  logic                          out_cancel;
+  logic                          out_commit;
   burst_t                        iss_burst;
   logic [PPN_W-1:0]              iss_page;
   logic                          iss_gen;
@@ -278,14 +287,6 @@ module clb_mmu_req
       end
     end
     return idx;
-  endfunction
-
-  function automatic logic [NUM_Q-1:0] decode(input logic [IDX_W-1:0] idx);
-    logic [NUM_Q-1:0] vec;
-    for (int i = 0; i < NUM_Q; i++) begin
-      vec[i] = (idx == IDX_W'(i));
-    end
-    return vec;
   endfunction
 
   // Classify the incoming burst from the stream table and its context
@@ -341,7 +342,6 @@ module clb_mmu_req
   // Take the lowest free entry, and note the older entries of the same ID
   assign free_vec  = ~valid_r;
   assign alloc_vec = accept ? (free_vec & (~free_vec + 1'b1)) : '0;
-  assign alloc_idx = encode(alloc_vec);
 
   always_comb begin
     for (int j = 0; j < NUM_Q; j++) begin
@@ -354,14 +354,21 @@ module clb_mmu_req
   // Decode entry states
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
+      issued_vec[i] = valid_r[i] && (state_r[i] == ST_ISSUED);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
       relook_vec[i] = valid_r[i] && (state_r[i] == ST_RELOOK);
+      lookup_vec[i] = valid_r[i] && (state_r[i] == ST_LOOKUP);
       miss_vec[i]   = valid_r[i] && (state_r[i] == ST_MISS);
       ready_vec[i]  = valid_r[i] && (state_r[i] == ST_READY);
       fault_vec[i]  = valid_r[i] && (state_r[i] == ST_FAULT);
-      order_ok[i]   = IS_WRITE ? head_vec[i] : id_head[i];
+      order_ok[i]   = IS_WRITE ? (valid_r[i] && !(|(older[i] & ~issued_vec))) : id_head[i];
       aw_ok[i]      = !i_ar_after_aw || aw_clr_r[i] || (i_aw_out_cnt == aw_snap_r[i]);
       walk_done_take[i] = i_walk_done_valid && valid_r[i] && (state_r[i] == ST_WALK)
-                   && (slot_r[i] == i_walk_done_slot);
+                       && (slot_r[i] == i_walk_done_slot);
     end
   end
 
@@ -373,32 +380,27 @@ module clb_mmu_req
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lk_valid_r   <= 1'b0;
-      lk_idx_r     <= '0;
-      lk_ctx_r     <= '0;
-      lk_vpn_r     <= '0;
-      lk_prot_r    <= '0;
-      res1_valid_r <= 1'b0;
-      res1_idx_r   <= '0;
-      res_valid_r  <= 1'b0;
-      res_idx_r    <= '0;
+      lk_valid_r <= 1'b0;
+      lk_vec_r   <= '0;
+      lk_ctx_r   <= '0;
+      lk_vpn_r   <= '0;
+      lk_prot_r  <= '0;
+      res1_vec_r <= '0;
+      res_vec_r  <= '0;
     end else begin
       lk_valid_r <= lk_new || lk_re;
+      lk_vec_r   <= lk_new ? alloc_vec : (lk_re ? lk_sel : '0);
       if (lk_new) begin
-        lk_idx_r  <= alloc_idx;
         lk_ctx_r  <= in_ctx;
         lk_vpn_r  <= i_aaddr[VA_W-1:PAGE_OFS_W];
         lk_prot_r <= in_burst.prot;
       end else if (lk_re) begin
-        lk_idx_r  <= lk_sel_idx;
         lk_ctx_r  <= ctx_r[lk_sel_idx];
         lk_vpn_r  <= burst_r[lk_sel_idx].addr[VA_W-1:PAGE_OFS_W];
         lk_prot_r <= burst_r[lk_sel_idx].prot;
       end
-      res1_valid_r <= lk_valid_r;
-      res1_idx_r   <= lk_idx_r;
-      res_valid_r  <= res1_valid_r;
-      res_idx_r    <= res1_idx_r;
+      res1_vec_r <= lk_vec_r;
+      res_vec_r  <= res1_vec_r;
     end
   end
 
@@ -409,12 +411,23 @@ module clb_mmu_req
   assign o_lookup_write = IS_WRITE;
 
   // A hit reported in the cycle of an invalidation may be on a removed entry, so it looks up again
-  assign res_vec       = res_valid_r ? decode(res_idx_r) : '0;
+  assign res_vec       = res_vec_r;
   assign res_ok        = i_lookup_hit && i_lookup_perm_ok;
   assign res_ready_vec = (res_ok && !i_inv_valid) ? res_vec : '0;
 
   // Walk requests, oldest miss first, and a first-use hint for the prefetcher
-  assign hint_set = res_valid_r && i_lookup_hit && i_lookup_first_use && pf_en_r[res_idx_r];
+  assign hint_set = i_lookup_hit && i_lookup_first_use && (|(res_vec & pf_en_r));
+
+  always_comb begin
+    hint_ctx = '0;
+    hint_vpn = '0;
+    for (int i = 0; i < NUM_Q; i++) begin
+      if (res_vec[i]) begin
+        hint_ctx = hint_ctx | ctx_r[i];
+        hint_vpn = hint_vpn | entry_vpn[i];
+      end
+    end
+  end
 
   clb_mmu_req_walk #(
     .NUM_Q(NUM_Q)
@@ -429,8 +442,8 @@ module clb_mmu_req
     .o_accept(walk_accept),
     .o_accept_idx(walk_accept_idx),
     .i_hint_valid(hint_set),
-    .i_hint_ctx(ctx_r[res_idx_r]),
-    .i_hint_vpn(entry_vpn[res_idx_r]),
+    .i_hint_ctx(hint_ctx),
+    .i_hint_vpn(hint_vpn),
     .o_walk_valid(o_walk_valid),
     .o_walk_req(o_walk_req),
     .i_walk_ready(i_walk_ready)
@@ -439,6 +452,11 @@ module clb_mmu_req
   // Issue downstream: reads oldest first with no older entry of their ID, writes from the head only
   assign out_hs   = o_m_avalid && i_m_aready;
   assign out_free = !out_valid_r || out_hs;
+
+  // A write stays in the queue until its AW is first presented, because a full W decision FIFO can
+  // hold it back past an invalidation. Such a write is withdrawn and looks up again.
+  assign out_commit = IS_WRITE && out_pending_r && o_m_avalid;
+  assign out_cancel = IS_WRITE && out_pending_r && out_xlated_r && i_inv_valid && !i_wdec_ready;
 
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
@@ -469,25 +487,38 @@ module clb_mmu_req
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_id_r    <= '0;
-      out_addr_r  <= '0;
-      out_len_r   <= '0;
-      out_size_r  <= '0;
-      out_burst_r <= '0;
-      out_prot_r  <= '0;
-      out_user_r  <= '0;
+      out_valid_r   <= 1'b0;
+      out_pending_r <= 1'b0;
+      out_sel_r     <= '0;
+      out_xlated_r  <= 1'b0;
+      out_gen_r     <= 1'b0;
+      out_id_r      <= '0;
+      out_addr_r    <= '0;
+      out_len_r     <= '0;
+      out_size_r    <= '0;
+      out_burst_r   <= '0;
+      out_prot_r    <= '0;
+      out_user_r    <= '0;
     end else if (iss_go) begin
-      out_valid_r <= 1'b1;
-      out_id_r    <= iss_burst.id;
+      out_valid_r   <= 1'b1;
+      out_pending_r <= IS_WRITE;
+      out_sel_r     <= iss_sel;
+      out_xlated_r  <= |(iss_sel & (xlated_r | res_vec));
+      out_gen_r     <= iss_gen;
+      out_id_r      <= iss_burst.id;
       out_addr_r  <= {iss_page, iss_burst.addr[PAGE_OFS_W-1:0]};
       out_len_r   <= iss_burst.len;
       out_size_r  <= iss_burst.size;
       out_burst_r <= iss_burst.burst;
       out_prot_r  <= iss_burst.prot;
       out_user_r  <= iss_burst.user;
-    end else if (out_hs) begin
-      out_valid_r <= 1'b0;
+    end else begin
+      if (out_hs || out_cancel) begin
+        out_valid_r <= 1'b0;
+      end
+      if (out_commit || out_cancel) begin
+        out_pending_r <= 1'b0;
+      end
     end
   end
 
@@ -504,14 +535,14 @@ module clb_mmu_req
   // Release a reported fault once its ID is idle; a write fault waits for an empty issue register
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
-      err_cand[i] = fault_vec[i] && reported_r[i] && order_ok[i] && idt_idle[i] && aw_ok[i]
+      err_cand[i] = fault_vec[i] && reported_r[i] && (IS_WRITE ? head_vec[i] : id_head[i]) && idt_idle[i] && aw_ok[i]
                  && !(IS_WRITE && out_valid_r);
     end
   end
 
   assign err_sel = oldest(err_cand, older);
   assign err_hs  = o_err_valid && i_err_ready;
-  assign err_go  = (!err_valid_r || err_hs) && (|err_cand) && idt_free;
+  assign err_go  = (!err_valid_r || err_hs) && (|err_cand) && idt_err_ok;
 
   always_comb begin
     err_burst = '0;
@@ -585,8 +616,9 @@ module clb_mmu_req
   assign o_fault_valid = fault_valid_r && i_rst_n;
   assign o_fault       = fault_r;
 
-  // Entries leave on issue or on the fault hand-off
-  assign leave     = (iss_go ? iss_sel : '0) | (err_go ? err_sel : '0);
+  // Reads leave on issue, writes on their first presentation, and faults on the hand-off
+  assign leave = ((iss_go && !IS_WRITE) ? iss_sel : '0) | (out_commit ? out_sel_r : '0)
+               | (err_go ? err_sel : '0);
   assign valid_nxt = (valid_r & ~leave) | alloc_vec;
 
   // Age and same-ID order
@@ -605,6 +637,8 @@ module clb_mmu_req
   );
 
   // Entry state updates
+  assign write_load = (IS_WRITE && iss_go) ? iss_sel : '0;
+
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
       logic                  s1_ok;
@@ -647,7 +681,7 @@ module clb_mmu_req
               if (!res_ok) begin
                 state_nxt[i] = ST_MISS;
               end else begin
-                state_nxt[i]  = i_inv_valid ? ST_RELOOK : ST_READY;
+                state_nxt[i]  = i_inv_valid ? ST_RELOOK : (write_load[i] ? ST_ISSUED : ST_READY);
                 xlated_nxt[i] = 1'b1;
                 xaddr_nxt[i]  = {i_lookup_ppn, PAGE_OFS_W'(0)};
               end
@@ -696,15 +730,19 @@ module clb_mmu_req
           ST_READY: begin
             if (i_inv_valid && xlated_r[i]) begin
               state_nxt[i] = ST_RELOOK;
+            end else if (write_load[i]) begin
+              state_nxt[i] = ST_ISSUED;
+            end
+          end
+          ST_ISSUED: begin
+            if (out_cancel && out_sel_r[i]) begin
+              state_nxt[i] = ST_RELOOK;
             end
           end
           ST_FAULT: begin
             if (rep_sel[i]) begin
               reported_nxt[i] = 1'b1;
             end
-          end
-          default: begin
-            state_nxt[i] = state_r[i];
           end
         endcase
       end
@@ -760,7 +798,7 @@ module clb_mmu_req
     end
   end
 
-  // ID table
+  // ID table, counting a burst when it is issued and uncounting a withdrawn write
   clb_mmu_req_idt #(
     .ID_W(ID_W),
     .NUM_Q(NUM_Q),
@@ -774,11 +812,14 @@ module clb_mmu_req
     .i_err_waiting(|err_cand),
     .o_issue_ok(idt_issue_ok),
     .o_idle(idt_idle),
-    .o_free(idt_free),
+    .o_err_ok(idt_err_ok),
     .i_issue_valid(iss_go),
     .i_issue_sel(iss_sel),
     .i_issue_id(iss_burst.id),
     .i_issue_gen(iss_gen),
+    .i_cancel_valid(out_cancel),
+    .i_cancel_sel(out_sel_r),
+    .i_cancel_gen(out_gen_r),
     .i_err_valid(err_go),
     .i_err_id(err_burst.id),
     .i_err_gen(err_gen),
@@ -847,7 +888,7 @@ module clb_mmu_req
       && $stable(o_m_auser));
 
   out_held_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r && !out_hs |=> out_valid_r && $stable(out_addr_r) && $stable(out_id_r));
+    out_valid_r && !out_hs && !out_cancel |=> out_valid_r && $stable(out_addr_r) && $stable(out_id_r));
 
   // The W decision FIFO loses room only to this queue's pushes, which keeps o_m_avalid from falling
   wdec_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -858,7 +899,7 @@ module clb_mmu_req
 
   // Pipelines point at entries in the matching state
   lookup_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_valid_r |-> valid_r[res_idx_r] && (state_r[res_idx_r] == ST_LOOKUP));
+    $onehot0(res_vec) && (res_vec & ~valid_r) == '0 && (res_vec & ~lookup_vec) == '0);
 
   walk_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_accept |-> valid_r[walk_accept_idx] && (state_r[walk_accept_idx] == ST_WALK_REQ));
@@ -870,9 +911,18 @@ module clb_mmu_req
   inv_issue_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     iss_go && i_inv_valid |-> !(|(iss_sel & (xlated_r | res_vec))));
 
-  // A write issues only from the head, and its forward and drop decisions never meet
-  write_head_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    iss_go |-> !IS_WRITE || (|(iss_sel & head_vec)));
+  // A burst issues only where the ID table has room for it
+  issue_idt_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    iss_go |-> |(iss_sel & idt_issue_ok));
+
+  // A write waiting for its first presentation is the one entry in the issued state
+  write_pending_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issued_vec == (out_pending_r ? out_sel_r : '0) && (!out_pending_r || (out_valid_r && $onehot(out_sel_r))));
+
+  write_cancel_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_cancel |-> !o_m_avalid && !iss_go);
+
+  // The forward and drop decisions of writes never meet
 
   write_excl_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !IS_WRITE || !(out_valid_r && err_valid_r));

@@ -15,13 +15,18 @@ module clb_mmu_req_idt #(
   input  logic                       i_err_waiting,
   output logic [NUM_Q-1:0]           o_issue_ok,
   output logic [NUM_Q-1:0]           o_idle,
-  output logic                       o_free,
+  output logic                       o_err_ok,
 
   // Burst issued downstream
   input  logic                       i_issue_valid,
   input  logic [NUM_Q-1:0]           i_issue_sel,
   input  logic [ID_W-1:0]            i_issue_id,
   input  logic                       i_issue_gen,
+
+  // Write withdrawn before its AW was presented
+  input  logic                       i_cancel_valid,
+  input  logic [NUM_Q-1:0]           i_cancel_sel,
+  input  logic                       i_cancel_gen,
 
   // Faulting burst handed to the local responses
   input  logic                       i_err_valid,
@@ -48,6 +53,11 @@ module clb_mmu_req_idt #(
   logic [NUM_IDT-1:0][ID_W-1:0]                 id_nxt;
   logic [NUM_IDT-1:0]                           err_nxt;
   logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_nxt;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_up;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_down;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_down2;
+  logic [NUM_IDT-1:0][CNT_W:0]                  total;
+  logic [NUM_IDT-1:0]                           cancel_hit;
 
   logic [NUM_Q-1:0][NUM_IDT-1:0]                entry_hit;
   logic [NUM_GEN-1:0][NUM_IDT-1:0]              room;
@@ -55,8 +65,11 @@ module clb_mmu_req_idt #(
   logic [NUM_IDT-1:0]                           free;
   logic [NUM_IDT-1:0]                           free_lo;
   logic [NUM_IDT-1:0]                           free_hi;
+  logic                                         one_free;
   logic                                         two_free;
   logic                                         new_ok;
+  logic                                         err_waiting_r;
+  logic [NUM_IDT-1:0]                           inc_any;
   logic [NUM_IDT-1:0]                           issue_hit;
   logic                                         issue_new;
   logic [NUM_IDT-1:0]                           issue_alloc;
@@ -95,13 +108,23 @@ module clb_mmu_req_idt #(
     end
   end
 
-  // Keep a second free entry for a waiting fault, so a new ID never takes the last one from it
+  // Keep a free entry for a fault that waited last cycle. A new ID then needs two, and a fault
+  // that was not yet waiting needs two, so the two never take the last entry together.
   assign free     = ~valid_r;
   assign free_lo  = lowest(free);
   assign free_hi  = highest(free);
+  assign one_free = |free;
   assign two_free = (free & (free - 1'b1)) != '0;
-  assign o_free   = |free;
-  assign new_ok   = i_err_waiting ? two_free : o_free;
+  assign new_ok   = err_waiting_r ? two_free : one_free;
+  assign o_err_ok = err_waiting_r ? one_free : two_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_waiting_r <= 1'b0;
+    end else begin
+      err_waiting_r <= i_err_waiting;
+    end
+  end
 
   // Per entry room for one more burst
   always_comb begin
@@ -118,8 +141,24 @@ module clb_mmu_req_idt #(
       issue_hit = issue_hit | (entry_hit[q] & {NUM_IDT{i_issue_sel[q]}});
     end
     issue_new   = !(|issue_hit);
+    cancel_hit  = '0;
+    for (int q = 0; q < NUM_Q; q++) begin
+      cancel_hit = cancel_hit | (entry_hit[q] & {NUM_IDT{i_cancel_valid && i_cancel_sel[q]}});
+    end
     issue_alloc = (i_issue_valid && issue_new) ? free_hi : '0;
     err_alloc   = i_err_valid ? free_lo : '0;
+  end
+
+  // Step the counts ahead of the late selects
+  always_comb begin
+    for (int k = 0; k < NUM_IDT; k++) begin
+      for (int g = 0; g < NUM_GEN; g++) begin
+        cnt_up[k][g]    = cnt_r[k][g] + 1'b1;
+        cnt_down[k][g]  = cnt_r[k][g] - 1'b1;
+        cnt_down2[k][g] = cnt_r[k][g] - CNT_W'(2);
+      end
+      total[k] = cnt_r[k][0] + cnt_r[k][1];
+    end
   end
 
   // Count bursts in and out, oldest generation first on a done
@@ -128,15 +167,25 @@ module clb_mmu_req_idt #(
       logic                 dec_gen;
       logic [NUM_GEN-1:0]   inc;
       logic [NUM_GEN-1:0]   dec;
+      logic [NUM_GEN-1:0]   cdec;
       dec_gen = nonzero[k][!i_gen] ? !i_gen : i_gen;
       id_nxt[k]  = id_r[k];
       err_nxt[k] = err_r[k];
       for (int g = 0; g < NUM_GEN; g++) begin
         inc[g] = ((i_issue_valid && (issue_hit[k] || issue_alloc[k])) && (i_issue_gen == 1'(g)))
               || (err_alloc[k] && (i_err_gen == 1'(g)));
-        dec[g] = done_hit[k] && (dec_gen == 1'(g));
-        cnt_nxt[k][g] = cnt_r[k][g] + CNT_W'(inc[g]) - CNT_W'(dec[g]);
+        dec[g]  = done_hit[k] && (dec_gen == 1'(g));
+        cdec[g] = cancel_hit[k] && (i_cancel_gen == 1'(g));
+        cnt_nxt[k][g] = cnt_r[k][g];
+        if (inc[g] && !dec[g]) begin
+          cnt_nxt[k][g] = cnt_up[k][g];
+        end else if (dec[g] && cdec[g]) begin
+          cnt_nxt[k][g] = cnt_down2[k][g];
+        end else if ((dec[g] || cdec[g]) && !inc[g]) begin
+          cnt_nxt[k][g] = cnt_down[k][g];
+        end
       end
+      inc_any[k] = |inc;
       if (issue_alloc[k]) begin
         id_nxt[k]  = i_issue_id;
         err_nxt[k] = 1'b0;
@@ -145,7 +194,17 @@ module clb_mmu_req_idt #(
         id_nxt[k]  = i_err_id;
         err_nxt[k] = 1'b1;
       end
-      valid_nxt[k] = (cnt_nxt[k] != '0);
+    end
+  end
+
+  // An entry frees when its last bursts are counted out with none counted in, which keeps the
+  // adders off the path to its valid bit
+  always_comb begin
+    for (int k = 0; k < NUM_IDT; k++) begin
+      logic empties;
+      empties = ((done_hit[k] != cancel_hit[k]) && (total[k] == (CNT_W + 1)'(1)))
+             || (done_hit[k] && cancel_hit[k] && (total[k] == (CNT_W + 1)'(2)));
+      valid_nxt[k] = inc_any[k] || (valid_r[k] && !empties);
     end
   end
 
@@ -175,11 +234,14 @@ module clb_mmu_req_idt #(
   logic               ids_unique;
   logic               counts_clean;
   logic [NUM_IDT-1:0] err_id_hit;
+  logic               cancel_counted;
 
-  // Entries already holding the faulting ID
+  // Entries already holding the faulting ID, and the count of a withdrawn write
   always_comb begin
+    cancel_counted = 1'b0;
     for (int k = 0; k < NUM_IDT; k++) begin
-      err_id_hit[k] = valid_r[k] && (id_r[k] == i_err_id);
+      err_id_hit[k]  = valid_r[k] && (id_r[k] == i_err_id);
+      cancel_counted = cancel_counted || (cancel_hit[k] && nonzero[k][i_cancel_gen]);
     end
   end
 
@@ -217,11 +279,15 @@ module clb_mmu_req_idt #(
   issue_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue_valid |-> $onehot(i_issue_sel) && |(i_issue_sel & o_issue_ok));
 
+  // A withdrawn write was counted, and never meets an issue or a fault
+  cancel_hit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cancel_valid |-> $onehot(cancel_hit) && cancel_counted && !i_issue_valid && !i_err_valid);
+
   issue_hit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_issue_valid |-> $onehot0(issue_hit));
 
   err_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_err_valid |-> o_free && i_err_waiting);
+    i_err_valid |-> o_err_ok && i_err_waiting);
 
   err_new_id_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_err_valid |-> !(|err_id_hit));
