@@ -29,8 +29,10 @@
     logic [1:0] b_resp;
   endclass
 
+  // One fault and its possible forms; maybe is set when it may have gone to another record
   typedef struct {
     fault_t alt[$];
+    bit     maybe;
   } fault_entry_t;
 
   // Open transactions and the channels' queues
@@ -202,27 +204,34 @@
     end
   endfunction
 
-  // Record a local error as a fault of the burst's record
+  // Record a local error as a fault of the burst's record, or of each record it may have gone to
   function automatic void sb_note_fault(txn_c t);
-    fault_entry_t e;
-    int rec;
-    rec = -1;
+    int recs[$];
     local_errors++;
     foreach (t.outcomes[i]) if (t.outcomes[i].fault != FAULT_NONE) begin
-      fault_t f;
-      f.fault = t.outcomes[i].fault;
-      f.stage2 = t.outcomes[i].stage2;
-      f.level = t.outcomes[i].level;
-      f.write = t.write;
-      f.s1walk = t.outcomes[i].s1walk;
-      f.stream = int'(t.user[5:3]);
-      f.id = t.id;
-      f.va = t.va;
-      f.ipa = t.outcomes[i].ipa;
-      e.alt.push_back(f);
+      int rec;
       rec = t.outcomes[i].global_rec ? 8 : t.outcomes[i].ctx;
+      if (!(rec inside {recs})) recs.push_back(rec);
     end
-    if (rec >= 0) rec_faults[rec].push_back(e);
+    foreach (recs[r]) begin
+      fault_entry_t e;
+      e.maybe = recs.size() > 1;
+      foreach (t.outcomes[i]) if (t.outcomes[i].fault != FAULT_NONE &&
+                                 (t.outcomes[i].global_rec ? 8 : t.outcomes[i].ctx) == recs[r]) begin
+        fault_t f;
+        f.fault = t.outcomes[i].fault;
+        f.stage2 = t.outcomes[i].stage2;
+        f.level = t.outcomes[i].level;
+        f.write = t.write;
+        f.s1walk = t.outcomes[i].s1walk;
+        f.stream = int'(t.user[5:3]);
+        f.id = t.id;
+        f.va = t.va;
+        f.ipa = t.outcomes[i].ipa;
+        e.alt.push_back(f);
+      end
+      rec_faults[recs[r]].push_back(e);
+    end
   endfunction
 
   function automatic void sb_close(txn_c t);

@@ -220,6 +220,7 @@
     bit [39:0] ipa;
     bit hit;
     int n;
+    int sure;
     base = (rec == 8) ? 12'h080 : ctx_reg(rec, 12'h20);
     reg_read(base, fsr);
     reg_read(base + 12'h4, va_lo);
@@ -230,10 +231,13 @@
     va = {va_hi[15:0], va_lo};
     ipa = {ipa_hi[7:0], ipa_lo};
     n = rec_faults[rec].size();
-    if (fsr[0] != (n != 0))
-      tb_error($sformatf("record %0d VALID %0b after %0d faults (FSR %08h)", rec, fsr[0], n, fsr));
-    if (fsr[0] && fsr[1] != (n > 1))
-      tb_error($sformatf("record %0d MULTI %0b after %0d faults", rec, fsr[1], n));
+    sure = 0;
+    foreach (rec_faults[rec][i]) if (!rec_faults[rec][i].maybe) sure++;
+    if ((fsr[0] && n == 0) || (!fsr[0] && sure != 0))
+      tb_error($sformatf("record %0d VALID %0b after %0d faults, %0d of them certain (FSR %08h)", rec, fsr[0], n, sure,
+                         fsr));
+    if (fsr[0] && ((fsr[1] && n < 2) || (!fsr[1] && sure > 1)))
+      tb_error($sformatf("record %0d MULTI %0b after %0d faults, %0d of them certain", rec, fsr[1], n, sure));
     if (irq_status[rec] != (fsr[0] && ((rec == 8) ? model.cfg.girq_en : model.cfg.ctx[rec].irq_en)))
       tb_error($sformatf("IRQ_STATUS[%0d] %0b with record VALID %0b", rec, irq_status[rec], fsr[0]));
     if (n != 0 && fsr[0]) begin

@@ -118,7 +118,7 @@
     set_stream(stream, 1, c);
   endtask
 
-  // A random burst in a window. Writes use IDs 0 to 7, each in its own 512-byte slot of a page, so that no
+  // A random burst in a window. Writes use IDs 0 to 15, each in its own 256-byte slot of a page, so that no
   // two IDs write one byte and the final image does not depend on the order between IDs.
   task automatic random_access(int ids, int write_pct, bit vary_prot = 1);
     window_t w;
@@ -136,14 +136,16 @@
     if (($urandom % 100) < write_pct) begin
       u64_t slot;
       u64_t span;
-      id = id % 8;
-      slot = (va & ~u64_t'(64'hFFF)) + u64_t'(id * 512);
-      va = slot + u64_t'($urandom % 512);
+      id = id % 16;
+      slot = (va & ~u64_t'(64'hFFF)) + u64_t'(id * 256);
+      va = slot + u64_t'($urandom % 256);
       rand_burst(len, size, burst, va);
+      while (((len + 1) << size) > 256) len = (len == 15 && burst == 2) ? 7 : len / 2;
+      if (burst == 2 && !(len inside {1, 3, 7, 15})) len = 1;
       span = u64_t'((len + 1) << size);
-      if (burst == 1 && (va - slot) + span > 512) va = slot + 512 - span;
-      if (burst == 2) va = slot + ((va - slot) & ~(u64_t'((len + 1) << size) - 1));
-      if (burst == 0) va = slot + ((va - slot) % (512 - (u64_t'(1) << size) + 1));
+      if (burst == 1 && (va - slot) + span > 256) va = slot + 256 - span;
+      if (burst == 2) va = slot + ((va - slot) & ~(span - 1));
+      if (burst == 0) va = slot + ((va - slot) % (256 - (u64_t'(1) << size) + 1));
       axi_write(id, va, len, size, burst, prot, w.stream, 1);
     end else begin
       rand_burst(len, size, burst, va);
@@ -179,6 +181,7 @@
     u_slave.ar_stall = int'($urandom % 40);
     u_slave.r_gap = int'($urandom % 30);
     u_slave.b_gap = int'($urandom % 30);
+    u_slave.err_pct = int'($urandom % 4);
     $display("[%0d] knobs: master gaps %0d/%0d/%0d ready %0d/%0d, slave stalls %0d/%0d/%0d gaps %0d/%0d, walk %0d/%0d",
              cycle, u_axi.aw_gap, u_axi.w_gap, u_axi.ar_gap, u_axi.r_backpressure, u_axi.b_backpressure,
              u_slave.aw_stall, u_slave.w_stall, u_slave.ar_stall, u_slave.r_gap, u_slave.b_gap, u_walk.ar_stall,
@@ -195,7 +198,39 @@
     u_walk.lat_max = 20;
   endfunction
 
-  // Random test of one mode: traffic on several contexts, invalidations and SYNCs in between
+  // Change one mapping of a random context the way software does: tables, invalidation, SYNC
+  task automatic random_remap(int mode, int contexts);
+    int c;
+    u64_t page;
+    c = int'($urandom % contexts);
+    page = u64_t'($urandom % 16) * 64'h1000;
+    model.begin_change();
+    case (mode)
+      MODE_S1: begin
+        pt.map_s1(c, plan_va(c, 0) + page, plan_pa(c, 0) + u64_t'($urandom % 16) * 64'h1000, PAGE_4K);
+        invalidate(INV_VA, c, plan_va(c, 0) + page);
+      end
+      MODE_S2: begin
+        pt.map_s2(c, plan_va(c, 0) + page, plan_pa(c, 0) + u64_t'($urandom % 16) * 64'h1000, PAGE_4K);
+        invalidate(INV_IPA, c, plan_va(c, 0) + page);
+      end
+      MODE_NESTED: begin
+        if ($urandom % 2) begin
+          pt.map_s1(c, plan_va(c, 0) + page, plan_ipa(c, 0) + u64_t'($urandom % 16) * 64'h1000, PAGE_4K);
+          invalidate(($urandom % 2) ? INV_VA : INV_CTX, c, plan_va(c, 0) + page);
+        end else begin
+          pt.map_s2(c, plan_ipa(c, 0) + page, plan_pa(c, 0) + u64_t'($urandom % 16) * 64'h1000, PAGE_4K);
+          invalidate(($urandom % 2) ? INV_IPA : INV_ALL, c, plan_ipa(c, 0) + page);
+        end
+      end
+      default: begin
+        set_stream(c, 1, ($urandom % 2) ? c : 0);
+      end
+    endcase
+    sync_wait();
+  endtask
+
+  // Random test of one mode: traffic on several contexts, table changes, invalidations and SYNCs
   task automatic test_random_mode(int mode, int count);
     int contexts;
     wins.delete();
@@ -206,7 +241,11 @@
     for (int c = 0; c < contexts; c++) setup_mode(mode, c, c, c != 2, c == 1);
     if (mode != MODE_OFF) add_window(plan_va(0, 0), 64'h1000, 5);
     for (int round = 0; round < 4; round++) begin
-      random_traffic(count / 4, 16, 40);
+      fork
+        random_traffic(count / 4, 24, 40);
+      join_none
+      repeat ($urandom % 400) @(posedge clk);
+      if (mode != MODE_OFF) random_remap(mode, contexts);
       case ($urandom % 4)
         0: invalidate(INV_ALL);
         1: invalidate(INV_CTX, $urandom % contexts);
@@ -214,6 +253,7 @@
         default: invalidate(INV_IPA, $urandom % contexts, plan_ipa($urandom % contexts, $urandom % 5));
       endcase
       sync_wait();
+      wait fork;
     end
     wait_idle();
     check_all_records();
