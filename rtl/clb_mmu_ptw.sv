@@ -153,8 +153,10 @@ module clb_mmu_ptw
   logic [SZ_CALC_W-1:0]                  pf1_page_bits;
   logic [VPN_W-1:0]                      pf1_low;
   logic                                  pf1_in_range;
-  logic [VPN_W-1:0]                      pf1_next;
-  logic                                  pf1_dup;
+  logic                                  pf2_valid_r;
+  logic [CTX_W-1:0]                      pf2_ctx_r;
+  logic [VPN_W-1:0]                      pf2_vpn_r;
+  logic                                  pf2_dup;
   logic                                  pf_push;
   logic                                  pf_pop;
   logic [PF_DEPTH-1:0]                   pf_valid_r;
@@ -289,9 +291,11 @@ module clb_mmu_ptw
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf1_valid_r <= 1'b0;
+      pf2_valid_r <= 1'b0;
       pf3_valid_r <= 1'b0;
     end else begin
       pf1_valid_r <= port_valid && acc_cfg.pf_en;
+      pf2_valid_r <= pf1_valid_r && pf1_in_range;
       pf3_valid_r <= pf_pop;
     end
   end
@@ -299,6 +303,8 @@ module clb_mmu_ptw
   always_ff @(posedge i_clk) begin
     pf1_ctx_r <= acc_req.ctx;
     pf1_vpn_r <= acc_req.vpn;
+    pf2_ctx_r <= pf1_ctx_r;
+    pf2_vpn_r <= pf1_vpn_r + 1'b1;
     pf3_ctx_r <= pf_ctx_r[0];
     pf3_vpn_r <= pf_vpn_r[0];
   end
@@ -318,16 +324,14 @@ module clb_mmu_ptw
   end
 
   // Skip a page that already waits for a probe
-  assign pf1_next = pf1_vpn_r + 1'b1;
-
   always_comb begin
-    pf1_dup = pf3_valid_r && (pf3_ctx_r == pf1_ctx_r) && (pf3_vpn_r == pf1_next);
+    pf2_dup = pf3_valid_r && (pf3_ctx_r == pf2_ctx_r) && (pf3_vpn_r == pf2_vpn_r);
     for (int i = 0; i < PF_DEPTH; i++) begin
-      pf1_dup = pf1_dup || (pf_valid_r[i] && (pf_ctx_r[i] == pf1_ctx_r) && (pf_vpn_r[i] == pf1_next));
+      pf2_dup = pf2_dup || (pf_valid_r[i] && (pf_ctx_r[i] == pf2_ctx_r) && (pf_vpn_r[i] == pf2_vpn_r));
     end
   end
 
-  assign pf_push = pf1_valid_r && pf1_in_range && !pf1_dup;
+  assign pf_push = pf2_valid_r && !pf2_dup;
 
   // Hold prefetch pages until two slots are free, since they come in bursts when every slot is busy
   // with the demand walks of the same page crossings; the oldest page is dropped on overflow
@@ -346,8 +350,8 @@ module clb_mmu_ptw
     for (int i = 0; i < PF_DEPTH; i++) begin
       if (pf_insert[i]) begin
         pf_valid_nxt[i] = 1'b1;
-        pf_ctx_nxt[i]   = pf1_ctx_r;
-        pf_vpn_nxt[i]   = pf1_next;
+        pf_ctx_nxt[i]   = pf2_ctx_r;
+        pf_vpn_nxt[i]   = pf2_vpn_r;
       end
     end
   end
