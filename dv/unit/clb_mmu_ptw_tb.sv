@@ -15,6 +15,7 @@ module clb_mmu_ptw_tb;
   localparam int DRAIN_LIMIT = 20000;
   localparam int NUM_MUTATIONS = 8;
   localparam int PAGES_PER_CTX = 40;
+  localparam int GEN_DRAIN_LIMIT = 8000;
 
   localparam longint TBL_IPA_BASE = 64'h4000_0000;
 
@@ -188,6 +189,8 @@ module clb_mmu_ptw_tb;
   int        cycle;
   int        errors;
   int        mutations;
+  int        gen_flip_cycle;
+  int        gen_flips;
   int        moves;
   int        accepted;
   int        joined;
@@ -1129,7 +1132,17 @@ module clb_mmu_ptw_tb;
       tlb_vpn.delete();
       tlb_size.delete();
     end
-    if ($urandom_range(0, 499) == 0) gen <= !gen;
+    // Flip the generation as a SYNC does, once the one before has drained, and see the old one drain
+    if (gen_busy[!gen]) begin
+      if (cycle - gen_flip_cycle > GEN_DRAIN_LIMIT) begin
+        fail($sformatf("generation %0d still busy %0d cycles after the flip", !gen, cycle - gen_flip_cycle));
+        gen_flip_cycle = cycle;
+      end
+    end else if ($urandom_range(0, 499) == 0) begin
+      gen <= !gen;
+      gen_flip_cycle = cycle;
+      gen_flips++;
+    end
   endtask
 
   // Hold every input idle while the walker and its partners are in reset
@@ -1151,6 +1164,7 @@ module clb_mmu_ptw_tb;
       walk_rresp <= '0;
       walk_rlast <= 1'b0;
       gen <= 1'b0;
+      gen_flip_cycle = cycle;
     end
   end
 
@@ -1228,6 +1242,7 @@ module clb_mmu_ptw_tb;
     $display("%0d TLB fills (%0d prefetch), %0d walk cache fills, %0d walk cache hits, %0d reads (%0d errors)",
              tlb_fills, prefetch_fills, wc_fills, wc_hits, reads_done, err_reads);
     $display("%0d invalidations with table changes, %0d with a page moved under a walk", mutations, moves);
+    $display("%0d generation flips, each drained", gen_flips);
 
     // Every path of the walker must have been taken
     if (results_checked < 200) fail("too few results checked");
