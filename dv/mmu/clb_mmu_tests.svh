@@ -146,10 +146,10 @@
       if (burst == 1 && (va - slot) + span > 256) va = slot + 256 - span;
       if (burst == 2) va = slot + ((va - slot) & ~(span - 1));
       if (burst == 0) va = slot + ((va - slot) % (256 - (u64_t'(1) << size) + 1));
-      axi_write(id, va, len, size, burst, prot, w.stream, 1);
+      axi_write(id, va, len, size, burst, prot, w.stream, 1, int'($urandom % 8));
     end else begin
       rand_burst(len, size, burst, va);
-      axi_read(id, va, len, size, burst, prot, w.stream);
+      axi_read(id, va, len, size, burst, prot, w.stream, int'($urandom % 8));
     end
   endtask
 
@@ -173,6 +173,7 @@
     u_axi.ar_gap = int'($urandom % 40);
     u_axi.r_backpressure = int'($urandom % 40);
     u_axi.b_backpressure = int'($urandom % 40);
+    u_axi.w_early = ($urandom % 3) == 0;
     u_walk.ar_stall = int'($urandom % 40);
     u_walk.r_gap = int'($urandom % 30);
 `ifndef CLB_MMU_CHAIN

@@ -365,18 +365,30 @@
     for (int p = 0; p < pairs; p++) begin
       bit [31:0] v;
       int seq_mark;
+      int first_mark;
       int polls;
       bit pending_seen;
       fork
         random_traffic(120, 8, 40, 0);
       join_none
       repeat (100 + $urandom % 100) @(posedge clk);
+      first_mark = txn_seq;
+      reg_write(12'h004, 32'h1);
       seq_mark = txn_seq;
       reg_write(12'h004, 32'h1);
-      reg_write(12'h004, 32'h1);
+      if (p % 2) reg_write(12'h004, 32'h1);
       reg_read(12'h008, v);
       pending_seen = v[1];
       if (v[0] != 1'b1) tb_error($sformatf("SYNC_STATUS %0h right after two SYNC writes under traffic", v));
+
+      // The first SYNC cannot have ended while a burst accepted before it is still open
+      begin
+        bit older_open;
+        older_open = 0;
+        foreach (rd_open[id]) if (rd_open[id].size() != 0 && rd_open[id][0].seq < first_mark) older_open = 1;
+        foreach (wr_open[id]) if (wr_open[id].size() != 0 && wr_open[id][0].seq < first_mark) older_open = 1;
+        if (older_open && !v[1]) tb_error("SYNC_STATUS.PENDING clear after a second SYNC while the first was active");
+      end
       polls = 0;
       do begin
         reg_read(12'h008, v);
@@ -540,15 +552,19 @@
       cold();
       wr(0, plan_va(0, 0) + 64'h800, 1);
       wait_idle();
-      u_axi.w_gap = 70;
+      u_axi.w_gap = 80;
       wr(1, plan_va(0, 0) + 64'h400, 16);
-      rd(2, plan_va(0, 1) + u64_t'(r) * 64'h1000, 4);
       w_seen = 0;
-      while (w_seen < 5) begin
+      while (w_seen < 3) begin
         @(posedge clk);
         if (d_wvalid && d_wready) w_seen++;
       end
-      if (u_walk.pending.size() == 0) tb_error("no walk read outstanding at the reset");
+      rd(2, plan_va(0, 1) + u64_t'(r) * 64'h1000, 4);
+      while (u_walk.pending.size() == 0) begin
+        @(posedge clk);
+        if (d_wvalid && d_wready) w_seen++;
+      end
+      if (w_seen >= 16) tb_error("the write burst ended before the reset");
       progress($sformatf("reset after %0d of 16 W beats, %0d walk reads outstanding", w_seen, u_walk.pending.size()));
       do_reset(1 + r);
 
