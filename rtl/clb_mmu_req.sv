@@ -201,6 +201,7 @@ module clb_mmu_req
 
   // Per entry conditions
   logic [NUM_Q-1:0][NUM_Q-1:0]   older;
+  logic [NUM_Q-1:0][NUM_Q-1:0]   same_pair;
   logic [NUM_Q-1:0]              id_head;
   logic [NUM_Q-1:0]              ready_vec;
   logic [NUM_Q-1:0]              fault_vec;
@@ -632,6 +633,7 @@ module clb_mmu_req
     .i_same_id(same_id),
     .i_leave(leave),
     .o_older(older),
+    .o_same(same_pair),
     .o_head(head_vec),
     .o_id_head(id_head)
   );
@@ -807,8 +809,13 @@ module clb_mmu_req
   ) u_idt (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_entry_valid(valid_r),
     .i_entry_id(entry_id),
     .i_entry_gen(gen_r),
+    .i_entry_same(same_pair),
+    .i_alloc(alloc_vec),
+    .i_alloc_id(i_aid),
+    .i_alloc_same(same_id),
     .i_err_waiting(|err_cand),
     .o_issue_ok(idt_issue_ok),
     .o_idle(idt_idle),
@@ -816,11 +823,11 @@ module clb_mmu_req
     .i_issue_valid(iss_go),
     .i_issue_sel(iss_sel),
     .i_issue_id(iss_burst.id),
-    .i_issue_gen(iss_gen),
     .i_cancel_valid(out_cancel),
     .i_cancel_sel(out_sel_r),
     .i_cancel_gen(out_gen_r),
     .i_err_valid(err_go),
+    .i_err_sel(err_sel),
     .i_err_id(err_burst.id),
     .i_err_gen(err_gen),
     .i_done_valid(i_done_valid),

@@ -12,6 +12,7 @@ module clb_mmu_req_age #(
   input  logic [NUM_Q-1:0]            i_leave,
 
   output logic [NUM_Q-1:0][NUM_Q-1:0] o_older,
+  output logic [NUM_Q-1:0][NUM_Q-1:0] o_same,
   output logic [NUM_Q-1:0]            o_head,
   output logic [NUM_Q-1:0]            o_id_head
 );
@@ -56,6 +57,15 @@ module clb_mmu_req_age #(
   end
 
   assign o_older = older_r;
+
+  // Pairs of entries that share an ID, in either order
+  always_comb begin
+    for (int i = 0; i < NUM_Q; i++) begin
+      for (int j = 0; j < NUM_Q; j++) begin
+        o_same[i][j] = dep_r[i][j] || dep_r[j][i];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   logic age_ok;

@@ -9,9 +9,18 @@ module clb_mmu_req_idt #(
   input  logic                       i_clk,
   input  logic                       i_rst_n,
 
+  // Queue entries, with the pairs that share an ID
+  input  logic [NUM_Q-1:0]            i_entry_valid,
+  input  logic [NUM_Q-1:0][ID_W-1:0]  i_entry_id,
+  input  logic [NUM_Q-1:0]            i_entry_gen,
+  input  logic [NUM_Q-1:0][NUM_Q-1:0] i_entry_same,
+
+  // New queue entry, with the entries that already hold its ID
+  input  logic [NUM_Q-1:0]            i_alloc,
+  input  logic [ID_W-1:0]             i_alloc_id,
+  input  logic [NUM_Q-1:0]            i_alloc_same,
+
   // Per queue entry checks
-  input  logic [NUM_Q-1:0][ID_W-1:0] i_entry_id,
-  input  logic [NUM_Q-1:0]           i_entry_gen,
   input  logic                       i_err_waiting,
   output logic [NUM_Q-1:0]           o_issue_ok,
   output logic [NUM_Q-1:0]           o_idle,
@@ -21,7 +30,6 @@ module clb_mmu_req_idt #(
   input  logic                       i_issue_valid,
   input  logic [NUM_Q-1:0]           i_issue_sel,
   input  logic [ID_W-1:0]            i_issue_id,
-  input  logic                       i_issue_gen,
 
   // Write withdrawn before its AW was presented
   input  logic                       i_cancel_valid,
@@ -30,6 +38,7 @@ module clb_mmu_req_idt #(
 
   // Faulting burst handed to the local responses
   input  logic                       i_err_valid,
+  input  logic [NUM_Q-1:0]           i_err_sel,
   input  logic [ID_W-1:0]            i_err_id,
   input  logic                       i_err_gen,
 
@@ -58,6 +67,13 @@ module clb_mmu_req_idt #(
   logic [NUM_IDT-1:0][NUM_GEN-1:0][CNT_W-1:0]   cnt_down2;
   logic [NUM_IDT-1:0][CNT_W:0]                  total;
   logic [NUM_IDT-1:0]                           cancel_hit;
+  logic [NUM_Q-1:0][NUM_IDT-1:0]                hit_r;
+  logic [NUM_Q-1:0][NUM_IDT-1:0]                hit_nxt;
+  logic [NUM_IDT-1:0]                           alloc_hit;
+  logic [NUM_Q-1:0]                             issue_match;
+  logic [NUM_Q-1:0]                             err_match;
+  logic [NUM_GEN-1:0][NUM_IDT-1:0][NUM_Q-1:0]   target;
+  logic [NUM_IDT-1:0][NUM_GEN-1:0]              issue_inc;
 
   logic [NUM_Q-1:0][NUM_IDT-1:0]                entry_hit;
   logic [NUM_GEN-1:0][NUM_IDT-1:0]              room;
@@ -92,13 +108,11 @@ module clb_mmu_req_idt #(
     return pick;
   endfunction
 
-  // Match every entry against the queue and the done ID
+  // Queue entries against the table, kept in flops so that no ID compare sits before the issue
+  assign entry_hit = hit_r;
+
+  // Match the done ID
   always_comb begin
-    for (int q = 0; q < NUM_Q; q++) begin
-      for (int k = 0; k < NUM_IDT; k++) begin
-        entry_hit[q][k] = valid_r[k] && (id_r[k] == i_entry_id[q]);
-      end
-    end
     for (int k = 0; k < NUM_IDT; k++) begin
       done_hit[k] = i_done_valid && valid_r[k] && (id_r[k] == i_done_id);
       for (int g = 0; g < NUM_GEN; g++) begin
@@ -134,8 +148,22 @@ module clb_mmu_req_idt #(
     end
   end
 
-  // Route the issue to its entry or a new one at the top, and a fault to a new one at the bottom
+  // Route the issue to its entry or a new one at the top, and a fault to a new one at the bottom.
+  // Each queue entry's target and generation are decoded ahead of the pick, so the pick reaches
+  // the counts through one AND-OR.
   always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      for (int k = 0; k < NUM_IDT; k++) begin
+        for (int g = 0; g < NUM_GEN; g++) begin
+          target[g][k][q] = (o_idle[q] ? free_hi[k] : hit_r[q][k]) && (i_entry_gen[q] == 1'(g));
+        end
+      end
+    end
+    for (int k = 0; k < NUM_IDT; k++) begin
+      for (int g = 0; g < NUM_GEN; g++) begin
+        issue_inc[k][g] = i_issue_valid && (|(i_issue_sel & target[g][k]));
+      end
+    end
     issue_hit = '0;
     for (int q = 0; q < NUM_Q; q++) begin
       issue_hit = issue_hit | (entry_hit[q] & {NUM_IDT{i_issue_sel[q]}});
@@ -172,8 +200,7 @@ module clb_mmu_req_idt #(
       id_nxt[k]  = id_r[k];
       err_nxt[k] = err_r[k];
       for (int g = 0; g < NUM_GEN; g++) begin
-        inc[g] = ((i_issue_valid && (issue_hit[k] || issue_alloc[k])) && (i_issue_gen == 1'(g)))
-              || (err_alloc[k] && (i_err_gen == 1'(g)));
+        inc[g] = issue_inc[k][g] || (err_alloc[k] && (i_err_gen == 1'(g)));
         dec[g]  = done_hit[k] && (dec_gen == 1'(g));
         cdec[g] = cancel_hit[k] && (i_cancel_gen == 1'(g));
         cnt_nxt[k][g] = cnt_r[k][g];
@@ -208,6 +235,41 @@ module clb_mmu_req_idt #(
     end
   end
 
+  // Follow each table entry's ID into the queue: a new table entry matches the entries that share
+  // its ID with the issuing or faulting entry, and a new queue entry compares its ID once
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      issue_match[q] = i_issue_sel[q] || (|(i_issue_sel & i_entry_same[q]));
+      err_match[q]   = i_err_sel[q] || (|(i_err_sel & i_entry_same[q]));
+    end
+    for (int k = 0; k < NUM_IDT; k++) begin
+      alloc_hit[k] = issue_alloc[k] ? (|(i_issue_sel & i_alloc_same))
+                   : err_alloc[k] ? (|(i_err_sel & i_alloc_same))
+                   : (valid_r[k] && (id_r[k] == i_alloc_id));
+    end
+    for (int q = 0; q < NUM_Q; q++) begin
+      for (int k = 0; k < NUM_IDT; k++) begin
+        if (i_alloc[q]) begin
+          hit_nxt[q][k] = valid_nxt[k] && alloc_hit[k];
+        end else if (issue_alloc[k]) begin
+          hit_nxt[q][k] = issue_match[q];
+        end else if (err_alloc[k]) begin
+          hit_nxt[q][k] = err_match[q];
+        end else begin
+          hit_nxt[q][k] = valid_nxt[k] && hit_r[q][k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_r <= '0;
+    end else begin
+      hit_r <= hit_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -231,6 +293,7 @@ module clb_mmu_req_idt #(
   end
 
 `ifndef SYNTHESIS
+  logic               hits_exact;
   logic               ids_unique;
   logic               counts_clean;
   logic [NUM_IDT-1:0] err_id_hit;
@@ -264,7 +327,22 @@ module clb_mmu_req_idt #(
     end
   end
 
+  // The kept matches equal a fresh compare for every valid queue entry
+  always_comb begin
+    hits_exact = 1'b1;
+    for (int q = 0; q < NUM_Q; q++) begin
+      for (int k = 0; k < NUM_IDT; k++) begin
+        if (i_entry_valid[q] && (hit_r[q][k] != (valid_r[k] && (id_r[k] == i_entry_id[q])))) begin
+          hits_exact = 1'b0;
+        end
+      end
+    end
+  end
+
   // verilog_format: off
+  hits_exact_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hits_exact);
+
   ids_unique_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ids_unique);
 
