@@ -213,6 +213,14 @@
       set_ctx(6);
       set_stream(6, 1, 6);
       fault_both("nested s2 translation on the final IPA", 6, 6, v + 64'h1000, 3'b011, FAULT_TRANSLATION, 1, 3);
+
+      // A walk fault on the final IPA comes before the stage-1 permission check
+      pt.map_s1(6, v + 64'h2000, plan_ipa(6, 1) + 64'h2000, PAGE_4K, 2'b11);
+      fault_case("nested s2 translation before the stage-1 permission", 6, 6, v + 64'h2000, 1, 3'b011,
+                 FAULT_TRANSLATION, 1, 3);
+      pt.map_s2(6, plan_ipa(6, 1) + 64'h2000, plan_pa(6, 1) + 64'h2000, PAGE_4K, 2'b01);
+      fault_case("nested stage-1 permission before the stage-2 permission", 6, 6, v + 64'h2000, 1, 3'b011,
+                 FAULT_PERMISSION, 0, 3);
       table_ipa = pt.s1_slot_ipa(6, v, 3);
       leaf_pa = pt.s2_slot(6, table_ipa, 3, 0);
       good = mem.peek(leaf_pa);
@@ -729,6 +737,10 @@
     wins.delete();
     setup_mode(mode, 0, 0, 1, 0, 0);
     setup_mode(mode, 1, 1, 0, 0, 0);
+
+    // Table base bits below the start table's alignment are ignored
+    if (pt.tables[0].s1_en) reg_write(ctx_reg(0, 4), pt.tables[0].ttbr[31:0] | 32'hFF8);
+    if (pt.tables[0].s2_en) reg_write(ctx_reg(0, 12), pt.tables[0].vttbr[31:0] | 32'h1FF8);
     foreach (wins[w]) begin
       for (int id = 0; id < 4; id++) begin
         u64_t a;
@@ -764,6 +776,59 @@
     reg_check(ctx_reg(3, 4), 0);
   endtask
 
+  // Start levels, partial start tables and concatenated stage-2 tables across input sizes
+  task automatic test_table_geometry();
+    int t0sz[6] = '{16, 20, 25, 28, 34, 39};
+    int vt0sz[6] = '{24, 24, 30, 31, 39, 25};
+    int sl0[6] = '{1, 2, 0, 1, 0, 1};
+    short_latency();
+    set_ctrl(1);
+    for (int k = 0; k < 6; k++) begin
+      u64_t top;
+      u64_t pa;
+      wins.delete();
+
+      // Stage 1 alone, pages at the bottom and the top of the VA range
+      pt.tables[0] = '{default: 0};
+      void'(pt.new_s1(0, t0sz[k]));
+      top = (u64_t'(1) << (64 - t0sz[k])) - 64'h1000;
+      pa = plan_pa(0, k);
+      pt.map_s1(0, 64'h0, pa, PAGE_4K);
+      pt.map_s1(0, top, pa + 64'h1000, PAGE_4K);
+      pt.map_s1(0, top & ~u64_t'(64'h1F_FFFF), pa + 64'h20_0000, PAGE_2M);
+      set_ctx(0);
+      set_stream(0, 1, 0);
+
+      // Stage 2 alone
+      pt.tables[1] = '{default: 0};
+      void'(pt.new_s2(1, vt0sz[k], sl0[k]));
+      top = (u64_t'(1) << (64 - vt0sz[k])) - 64'h1000;
+      pa = plan_pa(1, k);
+      pt.map_s2(1, 64'h0, pa, PAGE_4K);
+      pt.map_s2(1, top, pa + 64'h1000, PAGE_4K);
+      pt.map_s2(1, (top >> 1) & ~u64_t'(64'h1F_FFFF), pa + 64'h20_0000, PAGE_2M);
+      set_ctx(1);
+      set_stream(1, 1, 1);
+      cold();
+      for (int id = 0; id < 4; id++) begin
+        u64_t va_top;
+        va_top = (u64_t'(1) << (64 - t0sz[k])) - 64'h1000;
+        rd(id, 64'h40 * id, 2, 0);
+        rd(id, va_top + 64'h40 * id, 2, 0);
+        wr(id + 4, (va_top & ~u64_t'(64'h1F_FFFF)) + 64'h200 * id, 2, 0);
+        rd(id, va_top + 64'h1000, 2, 0);
+        va_top = (u64_t'(1) << (64 - vt0sz[k])) - 64'h1000;
+        rd(id + 8, 64'h80 * id, 2, 1);
+        wr(id + 12, va_top + 64'h200 * id, 2, 1);
+        rd(id + 8, ((va_top >> 1) & ~u64_t'(64'h1F_FFFF)) + 64'h1000 * id, 2, 1);
+        rd(id + 8, va_top + 64'h1000, 2, 1);
+      end
+      wait_idle();
+      progress($sformatf("T0SZ %0d, VT0SZ %0d with SL0 %0d", t0sz[k], vt0sz[k], sl0[k]));
+      check_all_records();
+    end
+  endtask
+
   task automatic run_dir_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -771,6 +836,7 @@
       "mmu_sizes_s2": test_sizes(MODE_S2);
       "mmu_sizes_nested": test_sizes(MODE_NESTED);
       "mmu_sizes_bypass": test_sizes(MODE_BYPASS);
+      "mmu_table_geometry": test_table_geometry();
       "mmu_faults_s1": test_faults_s1();
       "mmu_faults_s2": test_faults_s2();
       "mmu_stream_faults": test_stream_faults();
