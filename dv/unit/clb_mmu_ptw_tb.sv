@@ -16,6 +16,10 @@ module clb_mmu_ptw_tb;
   localparam int NUM_MUTATIONS = 8;
   localparam int PAGES_PER_CTX = 40;
   localparam int GEN_DRAIN_LIMIT = 8000;
+  localparam int SL0_CTX = 6;
+
+  // SL0 and VT0SZ pairs on each side of the 1 to 16 start table rule
+  localparam int s2_edge[8][2] = '{'{0, 29}, '{1, 34}, '{2, 25}, '{0, 39}, '{1, 33}, '{2, 24}, '{3, 30}, '{0, 30}};
 
   localparam longint TBL_IPA_BASE = 64'h4000_0000;
 
@@ -168,6 +172,7 @@ module clb_mmu_ptw_tb;
   longint    tbl_pa_base[NUM_CTX];
   longint    pool_ctx[$];
   longint    pool_vpn[$];
+  bit        corrupted[longint];
 
   // Models of the walk cache and the TLB
   wc_entry_t wc_model[$];
@@ -189,6 +194,7 @@ module clb_mmu_ptw_tb;
   int        cycle;
   int        errors;
   int        mutations;
+  int        phase;
   int        gen_flip_cycle;
   int        gen_flips;
   int        moves;
@@ -638,17 +644,19 @@ module clb_mmu_ptw_tb;
     int        expect_fault[5] = '{F_TRANSLATION, F_ACCESS, F_ADDR_SIZE, F_EXTERNAL, F_EXTERNAL};
     r = ref_walk(k, vpn);
     level = $urandom_range(0, 3);
-    if (kind < 0) kind = $urandom_range(0, 7);
+    if (kind < 0) kind = $urandom_range(0, 8);
     if (ctx_cfg[k].s2_en && r.fault == F_NONE && $urandom_range(0, 1) == 0) begin
       s = ref_s2(k, r.ipa_ppn << 12);
       for (start = 0; start < 3 && s.table_page[start] < 0; start++);
-      if (kind == 1 || kind == 7) level = s.leaf_level;
+      if (kind == 1 || kind == 7 || $urandom_range(0, 3) != 0) level = s.leaf_level;
+      if (kind == 9) level = start;
       if (s.table_page[level] < 0) return 1'b0;
       idx = (r.ipa_ppn << 12) >> (12 + 9 * (3 - level));
       if (level != start) idx = idx & 511;
       pa = (s.table_page[level] << 12) + idx * 8;
     end else begin
-      if (kind == 1 || kind == 7) level = r.s1_level;
+      if (kind == 1 || kind == 7 || $urandom_range(0, 3) != 0) level = r.s1_level;
+      if (kind == 9) for (level = 0; level < 3 && r.s1_table_page[level] < 0; level++);
       if (r.s1_table_page[level] < 0) return 1'b0;
       pa = (r.s1_table_page[level] << 12) | (((vpn << 12) >> (12 + 9 * (3 - level))) & 511) * 8;
     end
@@ -658,17 +666,20 @@ module clb_mmu_ptw_tb;
     case (kind)
       0: d[0] = 1'b0;
       1: d[10] = 1'b0;
-      2: d[44] = 1'b1;
+      2: d[PA_W] = 1'b1;
+      8: d[PA_W + $urandom_range(1, 7)] = 1'b1;
       3: mem_err[pa >> 3] = 2;
       4: mem_err[pa >> 3] = 3;
       5: d[1] = !d[1];
+      9: d[1] = 1'b0;
       7: d[32] = !d[32];
       default: d[39:12] = d[39:12] ^ 28'h1;
     endcase
     mem[pa >> 3] = d;
 
     // Keep the change only if the page now faults as intended
-    if (kind <= 4 && ref_walk(k, vpn).fault != expect_fault[kind]) begin
+    if (((kind <= 4 || kind == 8) && ref_walk(k, vpn).fault != expect_fault[(kind == 8) ? 2 : kind]) ||
+        (kind == 9 && (level != 0 || ref_walk(k, vpn).fault != F_TRANSLATION))) begin
       mem[pa >> 3] = old_d;
       if (!old_err) mem_err.delete(pa >> 3);
       return 1'b0;
@@ -760,7 +771,7 @@ module clb_mmu_ptw_tb;
         iasize = 64 - clamp(ctx_cfg[k].vt0sz, 24, 39);
         start = (ctx_cfg[k].sl0 == 2'd0) ? 2 : (ctx_cfg[k].sl0 == 2'd1) ? 1 : 0;
         bits = clamp(iasize - (12 + 9 * (3 - start)), 1, 13);
-        root = alloc_pa(k, longint'(8) << bits);
+        root = alloc_pa(k, (k == SL0_CTX) ? 64'h10000 : longint'(8) << bits);
         ctx_cfg[k].vttbr = PA_W'(root | (longint'($urandom) & low_mask(bits + 3)));
         if (tbl_s2_level[k] != 3 && ctx_cfg[k].s1_en && ctx_cfg[k].sl0 != 2'd3) begin
           void'(s2_map(k, TBL_IPA_BASE >> 12, tbl_pa_base[k] >> 12, tbl_s2_level[k], 1));
@@ -795,20 +806,28 @@ module clb_mmu_ptw_tb;
           vpn = vpn + 1;
         end
         if (vasize < VA_W && $urandom_range(0, 19) == 0) begin
-          vpn = vpn | (longint'(1) << (vasize - 12 + $urandom_range(0, 47 - vasize)));
+          if ($urandom_range(0, 1) == 0) begin
+            vpn = vpn | (longint'(1) << (vasize - 12));
+          end else begin
+            vpn = vpn | (longint'(1) << (vasize - 12 + $urandom_range(0, 47 - vasize)));
+          end
         end
         pool_ctx.push_back(k);
         pool_vpn.push_back(vpn & low_mask(36));
         if ($urandom_range(0, 9) != 0) map_page(k, vpn & low_mask(36));
       end
     end
-    for (int kind = 0; kind < 7; kind++) begin
+    for (int kind = 0; kind <= 9; kind++) begin
       int done_count;
       done_count = 0;
       for (int i = 0; i < 400 && done_count < 4; i++) begin
         int j;
         j = $urandom_range(0, pool_ctx.size() - 1);
-        if (corrupt_page(int'(pool_ctx[j]), pool_vpn[j], kind)) done_count++;
+        if (!corrupted.exists(page_key(int'(pool_ctx[j]), pool_vpn[j])) &&
+            corrupt_page(int'(pool_ctx[j]), pool_vpn[j], kind)) begin
+          corrupted[page_key(int'(pool_ctx[j]), pool_vpn[j])] = 1'b1;
+          done_count++;
+        end
       end
     end
     for (int i = 0, done_count = 0; i < 400 && done_count < 3; i++) begin
@@ -980,6 +999,9 @@ module clb_mmu_ptw_tb;
       waiters[done_slot].delete();
     end
 
+    // Every walk in flight at an invalidation is stale, so nothing fills in its cycle
+    if (inv_valid && (tlb_fill_valid || wc_fill_valid)) fail("fill in the cycle of an invalidation");
+
     // TLB fills
     if (tlb_fill_valid) begin
       tlb_fills++;
@@ -1077,6 +1099,9 @@ module clb_mmu_ptw_tb;
           if (demand_taken) fail("two demand requests accepted in one cycle");
           demand_taken = 1'b1;
           if (done_valid && walk_slot[p] == done_slot) fail("request joined a slot in its broadcast cycle");
+          if (inv_valid && int'(walk_slot[p]) < NUM_WALK && waiters[walk_slot[p]].size() != 0) begin
+            fail("request joined a walk in the cycle of an invalidation");
+          end
           if (int'(walk_slot[p]) >= NUM_WALK) begin
             fail("slot number out of range");
           end else begin
@@ -1176,6 +1201,12 @@ module clb_mmu_ptw_tb;
     $display("phase %s: %0d cycles", name, cycles);
     pool_span = (span == 0) ? pool_ctx.size() : span;
     seq_mode = sequential;
+
+    // Give the stage-2 context without tables the next SL0 and VT0SZ pair at a legality boundary
+    ctx_cfg[SL0_CTX].sl0 = 2'(s2_edge[phase % 8][0]);
+    ctx_cfg[SL0_CTX].vt0sz = 6'(s2_edge[phase % 8][1]);
+    $display("context %0d: SL0 %0d, VT0SZ %0d", SL0_CTX, ctx_cfg[SL0_CTX].sl0, ctx_cfg[SL0_CTX].vt0sz);
+    phase++;
     req_pct = req;
     hint_pct = hint;
     arready_pct = arready;
@@ -1209,6 +1240,12 @@ module clb_mmu_ptw_tb;
     build_contexts();
     build_pages();
     $display("built %0d descriptors for %0d pages, NUM_WALK=%0d", mem.size(), pool_ctx.size(), NUM_WALK);
+    begin
+      int expected[8];
+      foreach (pool_ctx[j]) expected[ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault]++;
+      $display("pages that translate %0d, fault by translation %0d, address size %0d, access %0d, permission %0d, external %0d",
+               expected[0], expected[1], expected[2], expected[3], expected[4], expected[5]);
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
