@@ -323,6 +323,26 @@
     check_record(0);
     fault_case("demand access after a faulting prefetch", 0, 0, plan_va(0, 0) + 64'h3000, 0, 3'b011, FAULT_TRANSLATION,
                0, 3);
+
+    // No prefetch past the top of a 25-bit VA range
+    begin
+      int start_reads;
+      pt.tables[1] = '{default: 0};
+      void'(pt.new_s1(1, 39));
+      pt.map_s1(1, 64'h1FF_F000, plan_pa(1, 0), PAGE_4K);
+      pt.map_s1(1, 64'h1FF_E000, plan_pa(1, 0) + 64'h1000, PAGE_4K);
+      set_ctx(1, 1, 1);
+      set_stream(1, 1, 1);
+      cold();
+      start_reads = u_walk.reads;
+      rd(0, 64'h1FF_F000, 2, 1);
+      wait_idle();
+      repeat (400) @(posedge clk);
+      $display("[%0d] top page of a 25-bit VA range: %0d walk reads", cycle, u_walk.reads - start_reads);
+      if (u_walk.reads - start_reads != 2)
+        tb_error($sformatf("a miss on the top page made %0d walk reads, its own walk needs 2", u_walk.reads - start_reads));
+      check_record(1);
+    end
   endtask
 
   // Table changes with invalidations of every kind, while traffic runs
