@@ -260,6 +260,7 @@ module clb_mmu_req
 
   // Leaving entries and AW progress
   logic [NUM_Q-1:0]              leave;
+  logic                          iss_leave;
   logic                          aw_out;
   logic [AW_CNT_W-1:0]           aw_acc_cnt_r;
   logic [AW_CNT_W-1:0]           aw_out_cnt_r;
@@ -373,7 +374,7 @@ module clb_mmu_req
     end
   end
 
-  // Lookup requests: a new burst first, then re-lookups after an invalidation
+  // Send a new burst's lookup first, and re-lookups after an invalidation in free cycles
   assign lk_new     = accept && in_translate;
   assign lk_sel     = oldest(relook_vec, older);
   assign lk_sel_idx = encode(lk_sel);
@@ -450,7 +451,7 @@ module clb_mmu_req
     .i_walk_ready(i_walk_ready)
   );
 
-  // Issue downstream: reads oldest first with no older entry of their ID, writes from the head only
+  // Issue reads oldest first with no older entry of their ID, and writes from the head only
   assign out_hs   = o_m_avalid && i_m_aready;
   assign out_free = !out_valid_r || out_hs;
 
@@ -507,12 +508,12 @@ module clb_mmu_req
       out_xlated_r  <= |(iss_sel & (xlated_r | res_vec));
       out_gen_r     <= iss_gen;
       out_id_r      <= iss_burst.id;
-      out_addr_r  <= {iss_page, iss_burst.addr[PAGE_OFS_W-1:0]};
-      out_len_r   <= iss_burst.len;
-      out_size_r  <= iss_burst.size;
-      out_burst_r <= iss_burst.burst;
-      out_prot_r  <= iss_burst.prot;
-      out_user_r  <= iss_burst.user;
+      out_addr_r    <= {iss_page, iss_burst.addr[PAGE_OFS_W-1:0]};
+      out_len_r     <= iss_burst.len;
+      out_size_r    <= iss_burst.size;
+      out_burst_r   <= iss_burst.burst;
+      out_prot_r    <= iss_burst.prot;
+      out_user_r    <= iss_burst.user;
     end else begin
       if (out_hs || out_cancel) begin
         out_valid_r <= 1'b0;
@@ -533,11 +534,12 @@ module clb_mmu_req
   assign o_m_aprot  = out_prot_r;
   assign o_m_auser  = out_user_r;
 
-  // Release a reported fault once its ID is idle; a write fault waits for an empty issue register
+  // Release a reported fault once its ID is idle. A write fault also waits for an empty issue
+  // register, so that its drop decision follows the forward decision of the write before it.
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
-      err_cand[i] = fault_vec[i] && reported_r[i] && (IS_WRITE ? head_vec[i] : id_head[i]) && idt_idle[i] && aw_ok[i]
-                 && !(IS_WRITE && out_valid_r);
+      err_cand[i] = fault_vec[i] && reported_r[i] && (IS_WRITE ? head_vec[i] : id_head[i])
+                 && idt_idle[i] && aw_ok[i] && !(IS_WRITE && out_valid_r);
     end
   end
 
@@ -618,8 +620,8 @@ module clb_mmu_req
   assign o_fault       = fault_r;
 
   // Reads leave on issue, writes on their first presentation, and faults on the hand-off
-  assign leave = ((iss_go && !IS_WRITE) ? iss_sel : '0) | (out_commit ? out_sel_r : '0)
-               | (err_go ? err_sel : '0);
+  assign iss_leave = iss_go && !IS_WRITE;
+  assign leave     = (iss_leave ? iss_sel : '0) | (out_commit ? out_sel_r : '0) | (err_go ? err_sel : '0);
   assign valid_nxt = (valid_r & ~leave) | alloc_vec;
 
   // Age and same-ID order
@@ -751,13 +753,14 @@ module clb_mmu_req
     end
   end
 
-  // Free count for the next cycle, with this cycle's entries and departures; an invalidation and
-  // pending re-lookups hold new bursts off so that they get the lookup port
+  // Register ready from next cycle's free entries, counting this cycle's arrival and departures.
+  // An invalidation and pending re-lookups hold new bursts off so that the re-lookups get the port.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aready_r <= 1'b0;
     end else begin
-      aready_r <= !(&valid_nxt) && !i_inv_valid && !(|(relook_vec & ~(lk_re ? lk_sel : '0)));
+      aready_r <= (!(&(valid_r | alloc_vec)) || iss_leave || out_commit || err_go) && !i_inv_valid
+                  && !(|(relook_vec & ~(lk_re ? lk_sel : '0)));
     end
   end
 
@@ -885,6 +888,10 @@ module clb_mmu_req
   accept_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_aready |-> !(&valid_r));
 
+  // Ready from the departure count agrees with the next free entries
+  ready_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!(&(valid_r | alloc_vec)) || iss_leave || out_commit || err_go) == !(&valid_nxt));
+
   dep_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dep_ok);
 
@@ -938,7 +945,7 @@ module clb_mmu_req
   read_order_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     iss_go |-> !(|(iss_sel & ~order_ok)));
 
-  // AR after AW: every earlier AW has gone when a read leaves
+  // With AR_AFTER_AW, every earlier AW has gone when a read leaves
   ar_after_aw_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ar_after_aw && (iss_go || err_go) |-> !(|(leave & ~aw_ok)));
 

@@ -235,8 +235,8 @@ module clb_mmu_req_idt #(
     end
   end
 
-  // Follow each table entry's ID into the queue: a new table entry matches the entries that share
-  // its ID with the issuing or faulting entry, and a new queue entry compares its ID once
+  // Follow each table entry's ID into the queue. A new table entry matches the entries that share
+  // its ID with the issuing or faulting entry, and a new queue entry compares its ID once.
   always_comb begin
     for (int q = 0; q < NUM_Q; q++) begin
       issue_match[q] = i_issue_sel[q] || (|(i_issue_sel & i_entry_same[q]));
