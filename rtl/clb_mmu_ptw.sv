@@ -73,7 +73,7 @@ module clb_mmu_ptw
     ctx_cfg_t pick;
     pick = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      pick = pick | (cfg[c] & {$bits(ctx_cfg_t){ctx == CTX_W'(c)}});
+      pick = pick | (cfg[c] & {$bits(ctx_cfg_t) {ctx == CTX_W'(c)}});
     end
     return pick;
   endfunction
@@ -92,7 +92,7 @@ module clb_mmu_ptw
 
   // Clamp a size field into its legal range
   function automatic logic [SZ_W-1:0] clamp_sz(input logic [SZ_W-1:0] value, input logic [SZ_W-1:0] low,
-                                              input logic [SZ_W-1:0] high);
+                                               input logic [SZ_W-1:0] high);
     if (value < low) return low;
     if (value > high) return high;
     return value;
@@ -225,8 +225,7 @@ module clb_mmu_ptw
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 0; s < NUM_WALK; s++) begin
-        join_match[p][s] = slot_joinable[s] && (slot_ctx[s] == i_walk_req[p].ctx) &&
-                           (slot_vpn[s] == i_walk_req[p].vpn);
+        join_match[p][s] = slot_joinable[s] && (slot_ctx[s] == i_walk_req[p].ctx) && (slot_vpn[s] == i_walk_req[p].vpn);
       end
     end
   end
@@ -749,7 +748,9 @@ module clb_mmu_ptw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wc_result_valid == wc_pipe_valid_r[WC_LOOKUP_LAT-1]);
   ar_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_walk_arvalid && !i_walk_arready) |=> (o_walk_arvalid && $stable({o_walk_arid, o_walk_araddr, o_walk_arprot})));
+    (o_walk_arvalid && !i_walk_arready) |=> (o_walk_arvalid && $stable(
+    {o_walk_arid, o_walk_araddr, o_walk_arprot}
+  )));
   ar_slot_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_arvalid |-> (32'(o_walk_arid) < NUM_WALK));
   r_single_beat_a :

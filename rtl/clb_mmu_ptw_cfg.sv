@@ -49,7 +49,7 @@ module clb_mmu_ptw_cfg
 
   // Clamp a size field into its legal range
   function automatic logic [SZ_W-1:0] clamp_sz(input logic [SZ_W-1:0] value, input logic [SZ_W-1:0] low,
-                                              input logic [SZ_W-1:0] high);
+                                               input logic [SZ_W-1:0] high);
     if (value < low) return low;
     if (value > high) return high;
     return value;

@@ -264,7 +264,7 @@ module clb_mmu_ptw_tb;
   endfunction
 
   function automatic bit [63:0] rd(longint pa);
-    if (mem.exists(pa >> 3)) return mem[pa >> 3];
+    if (mem.exists(pa >> 3)) return mem[pa>>3];
     return 64'd0;
   endfunction
 
@@ -480,7 +480,7 @@ module clb_mmu_ptw_tb;
     end else begin
       pa = tbl_pa_base[k] + (ipa - TBL_IPA_BASE);
     end
-    tbl_ipa2pa[k][ipa >> 12] = pa >> 12;
+    tbl_ipa2pa[k][ipa>>12] = pa >> 12;
     return ipa;
   endfunction
 
@@ -488,14 +488,14 @@ module clb_mmu_ptw_tb;
   function automatic void s1_write(int k, longint addr, bit [63:0] d);
     longint pa;
     pa = addr;
-    if (ctx_cfg[k].s2_en) pa = (tbl_ipa2pa[k][addr >> 12] << 12) | (addr & 4095);
-    mem[pa >> 3] = d;
+    if (ctx_cfg[k].s2_en) pa = (tbl_ipa2pa[k][addr>>12] << 12) | (addr & 4095);
+    mem[pa>>3] = d;
   endfunction
 
   function automatic bit [63:0] s1_read(int k, longint addr);
     longint pa;
     pa = addr;
-    if (ctx_cfg[k].s2_en) pa = (tbl_ipa2pa[k][addr >> 12] << 12) | (addr & 4095);
+    if (ctx_cfg[k].s2_en) pa = (tbl_ipa2pa[k][addr>>12] << 12) | (addr & 4095);
     return rd(pa);
   endfunction
 
@@ -675,12 +675,15 @@ module clb_mmu_ptw_tb;
       7: d[32] = !d[32];
       default: d[39:12] = d[39:12] ^ 28'h1;
     endcase
-    mem[pa >> 3] = d;
+    mem[pa>>3] = d;
 
     // Keep the change only if the page now faults as intended
-    if (((kind <= 4 || kind == 8) && ref_walk(k, vpn).fault != expect_fault[(kind == 8) ? 2 : kind]) ||
-        (kind == 9 && (level != 0 || ref_walk(k, vpn).fault != F_TRANSLATION))) begin
-      mem[pa >> 3] = old_d;
+    if (((kind <= 4 || kind == 8) && ref_walk(
+        k, vpn
+      ).fault != expect_fault[(kind==8)?2 : kind]) || (kind == 9 && (level != 0 || ref_walk(
+        k, vpn
+      ).fault != F_TRANSLATION))) begin
+      mem[pa>>3] = old_d;
       if (!old_err) mem_err.delete(pa >> 3);
       return 1'b0;
     end
@@ -798,7 +801,7 @@ module clb_mmu_ptw_tb;
       longint vpn;
       int     vasize;
       vasize = ctx_cfg[k].s1_en ? 64 - clamp(ctx_cfg[k].t0sz, 16, 39) :
-               ctx_cfg[k].s2_en ? 64 - clamp(ctx_cfg[k].vt0sz, 24, 39) : 40;
+        ctx_cfg[k].s2_en ? 64 - clamp(ctx_cfg[k].vt0sz, 24, 39) : 40;
       for (int i = 0; i < PAGES_PER_CTX; i++) begin
         if (i % 8 == 0 || $urandom_range(0, 3) == 0) begin
           vpn = ((longint'($urandom) << 20) | longint'($urandom)) & low_mask(vasize - 12);
@@ -823,8 +826,11 @@ module clb_mmu_ptw_tb;
       for (int i = 0; i < 400 && done_count < 4; i++) begin
         int j;
         j = $urandom_range(0, pool_ctx.size() - 1);
-        if (!corrupted.exists(page_key(int'(pool_ctx[j]), pool_vpn[j])) &&
-            corrupt_page(int'(pool_ctx[j]), pool_vpn[j], kind)) begin
+        if (!corrupted.exists(
+            page_key(int'(pool_ctx[j]), pool_vpn[j])
+          ) && corrupt_page(
+            int'(pool_ctx[j]), pool_vpn[j], kind
+          )) begin
           corrupted[page_key(int'(pool_ctx[j]), pool_vpn[j])] = 1'b1;
           done_count++;
         end
@@ -884,14 +890,20 @@ module clb_mmu_ptw_tb;
     case (f.kind)
       WC_S1_TABLE: begin
         r = ref_walk(int'(f.ctx), longint'(f.page));
-        if (f.level > 2 || r.s1_table_page[f.level + 1] != longint'(f.ppn)) begin
-          fail($sformatf("stage-1 table fill ctx %0d page %h level %0d ppn %h, expected %h", f.ctx, f.page, f.level,
-                         f.ppn, r.s1_table_page[(f.level + 1) % 4]));
+        if (f.level > 2 || r.s1_table_page[f.level+1] != longint'(f.ppn)) begin
+          fail($sformatf(
+               "stage-1 table fill ctx %0d page %h level %0d ppn %h, expected %h",
+               f.ctx,
+               f.page,
+               f.level,
+               f.ppn,
+               r.s1_table_page[(f.level+1)%4]
+               ));
         end
       end
       WC_S2_TABLE: begin
         s = ref_s2(int'(f.ctx), longint'(f.page) << 12);
-        if (f.level > 2 || s.table_page[f.level + 1] != longint'(f.ppn)) begin
+        if (f.level > 2 || s.table_page[f.level+1] != longint'(f.ppn)) begin
           fail($sformatf("stage-2 table fill ctx %0d page %h level %0d ppn %h", f.ctx, f.page, f.level, f.ppn));
         end
       end
@@ -912,23 +924,56 @@ module clb_mmu_ptw_tb;
     walk_ref_t r;
     r = ref_walk(k, vpn);
     if (int'(got.fault) != r.fault) begin
-      fail($sformatf("%s ctx %0d vpn %h: fault %0d, expected %0d (stage2 %0d level %0d s1walk %0d)", what, k, vpn,
-                     got.fault, r.fault, r.stage2, r.level, r.s1walk));
+      fail($sformatf(
+           "%s ctx %0d vpn %h: fault %0d, expected %0d (stage2 %0d level %0d s1walk %0d)",
+           what,
+           k,
+           vpn,
+           got.fault,
+           r.fault,
+           r.stage2,
+           r.level,
+           r.s1walk
+           ));
       return;
     end
     if (r.fault != F_NONE) begin
       if (got.fault_stage2 != r.stage2 || int'(got.fault_level) != r.level || got.fault_s1walk != r.s1walk ||
           (r.stage2 && longint'(got.fault_ipa) != r.fault_ipa)) begin
-        fail($sformatf("%s ctx %0d vpn %h fault %0d: stage2 %0d level %0d s1walk %0d ipa %h, expected %0d %0d %0d %h",
-                       what, k, vpn, r.fault, got.fault_stage2, got.fault_level, got.fault_s1walk, got.fault_ipa,
-                       r.stage2, r.level, r.s1walk, r.fault_ipa));
+        fail($sformatf(
+             "%s ctx %0d vpn %h fault %0d: stage2 %0d level %0d s1walk %0d ipa %h, expected %0d %0d %0d %h",
+             what,
+             k,
+             vpn,
+             r.fault,
+             got.fault_stage2,
+             got.fault_level,
+             got.fault_s1walk,
+             got.fault_ipa,
+             r.stage2,
+             r.level,
+             r.s1walk,
+             r.fault_ipa
+             ));
       end
       return;
     end
     if (longint'(got.ppn) != r.ppn || longint'(got.ipa_ppn) != r.ipa_ppn || int'(got.size) != r.size ||
         int'(got.s1_size) != r.s1_size) begin
-      fail($sformatf("%s ctx %0d vpn %h: ppn %h ipa %h size %0d s1 size %0d, expected %h %h %0d %0d", what, k, vpn,
-                     got.ppn, got.ipa_ppn, got.size, got.s1_size, r.ppn, r.ipa_ppn, r.size, r.s1_size));
+      fail($sformatf(
+           "%s ctx %0d vpn %h: ppn %h ipa %h size %0d s1 size %0d, expected %h %h %0d %0d",
+           what,
+           k,
+           vpn,
+           got.ppn,
+           got.ipa_ppn,
+           got.size,
+           got.s1_size,
+           r.ppn,
+           r.ipa_ppn,
+           r.size,
+           r.s1_size
+           ));
     end
     if (int'(got.perm.s1_ap) != r.s1_ap || int'(got.perm.s1_pxn) != r.s1_pxn || int'(got.perm.s1_uxn) != r.s1_uxn ||
         int'(got.perm.s2_ap) != r.s2_ap || int'(got.perm.s2_xn) != r.s2_xn || int'(got.s1_level) != r.s1_level ||
@@ -948,8 +993,17 @@ module clb_mmu_ptw_tb;
     if (longint'(f.ppn) != r.ppn || int'(f.size) != r.size || int'(f.s1_size) != r.s1_size ||
         int'(f.perm.s1_ap) != r.s1_ap || int'(f.perm.s1_pxn) != r.s1_pxn || int'(f.perm.s1_uxn) != r.s1_uxn ||
         int'(f.perm.s2_ap) != r.s2_ap || int'(f.perm.s2_xn) != r.s2_xn) begin
-      fail($sformatf("TLB fill ctx %0d vpn %h: ppn %h size %0d s1 size %0d, expected %h %0d %0d", f.ctx, f.vpn, f.ppn,
-                     f.size, f.s1_size, r.ppn, r.size, r.s1_size));
+      fail($sformatf(
+           "TLB fill ctx %0d vpn %h: ppn %h size %0d s1 size %0d, expected %h %0d %0d",
+           f.ctx,
+           f.vpn,
+           f.ppn,
+           f.size,
+           f.s1_size,
+           r.ppn,
+           r.size,
+           r.s1_size
+           ));
     end
   endfunction
 
@@ -1055,7 +1109,8 @@ module clb_mmu_ptw_tb;
       if (walk_araddr[2:0] != 0) fail("descriptor read not 8-byte aligned");
       if (walk_arprot[0] != 1'b1 || walk_arprot[2] != 1'b0) fail("walk read ARPROT");
       if (owner >= 0 && owner < NUM_CTX && walk_arprot[1] != ctx_cfg[owner].ns) fail("walk read NS bit");
-      reads.push_back('{id: int'(walk_arid), addr: longint'(walk_araddr), due: cycle + $urandom_range(2, max_latency)});
+      reads.push_back('{id: int'(walk_arid), addr: longint'(walk_araddr), due: cycle + $urandom_range(2, max_latency)
+                      });
     end
     walk_arready <= ($urandom_range(0, 99) < arready_pct);
 
@@ -1107,12 +1162,12 @@ module clb_mmu_ptw_tb;
           end else begin
             if (waiters[walk_slot[p]].size() != 0) joined++;
             waiters[walk_slot[p]].push_back('{ctx: int'(walk_req[p].ctx), vpn: longint'(walk_req[p].vpn),
-                                              version: version, gen: int'(gen)});
+                                            version: version, gen: int'(gen)});
           end
           accepted++;
         end
         if (ctx_cfg[walk_req[p].ctx].pf_en) begin
-          next_vpn[page_key(int'(walk_req[p].ctx), longint'(walk_req[p].vpn) + 1)] = 1'b1;
+          next_vpn[page_key(int'(walk_req[p].ctx), longint'(walk_req[p].vpn)+1)] = 1'b1;
         end
       end
       if (!nvalid[p] && traffic_on && $urandom_range(0, 99) < req_pct) begin
@@ -1243,8 +1298,9 @@ module clb_mmu_ptw_tb;
     begin
       int expected[8];
       foreach (pool_ctx[j]) expected[ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault]++;
-      $display("pages that translate %0d, fault by translation %0d, address size %0d, access %0d, permission %0d, external %0d",
-               expected[0], expected[1], expected[2], expected[3], expected[4], expected[5]);
+      $display(
+        "pages that translate %0d, fault by translation %0d, address size %0d, access %0d, permission %0d, external %0d",
+        expected[0], expected[1], expected[2], expected[3], expected[4], expected[5]);
     end
 
     repeat (5) @(posedge clk);
