@@ -96,8 +96,12 @@
   task automatic sync_wait(input int limit = 20000);
     bit [31:0] v;
     int polls;
+    int seq_mark;
+    longint walk_mark;
     longint start;
     start = cycle;
+    seq_mark = txn_seq;
+    walk_mark = u_walk.now;
     reg_write(12'h004, 32'h1);
     polls = 0;
     do begin
@@ -106,6 +110,16 @@
     end while (v[0] && polls < limit);
     if (v[0]) tb_error($sformatf("SYNC_STATUS still ACTIVE after %0d polls", limit));
     if (v[1]) tb_error("SYNC_STATUS.PENDING set with ACTIVE clear");
+
+    // Everything older than the SYNC has answered, and walk reads issued before it have returned
+    foreach (rd_open[id])
+      for (int i = 0; i < rd_open[id].size(); i++)
+        if (rd_open[id][i].seq < seq_mark) tb_error($sformatf("SYNC ended before %s responded", txn_str(rd_open[id][i])));
+    foreach (wr_open[id])
+      for (int i = 0; i < wr_open[id].size(); i++)
+        if (wr_open[id][i].seq < seq_mark) tb_error($sformatf("SYNC ended before %s responded", txn_str(wr_open[id][i])));
+    if (u_walk.pending_before(walk_mark) != 0)
+      tb_error($sformatf("SYNC ended with %0d walk reads from before it outstanding", u_walk.pending_before(walk_mark)));
     model.end_change();
     $display("[%0d] SYNC done in %0d cycles", cycle, cycle - start);
   endtask

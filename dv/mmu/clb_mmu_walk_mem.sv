@@ -27,6 +27,7 @@ module clb_mmu_walk_mem
 
   typedef struct {
     u64_t   addr;
+    longint issued;
     longint due;
     bit     sent;
   } read_t;
@@ -74,6 +75,14 @@ module clb_mmu_walk_mem
     return pending.size() == 0;
   endfunction
 
+  // Reads issued before a cycle and not yet returned
+  function automatic int pending_before(longint mark);
+    int n;
+    n = 0;
+    foreach (pending[id]) if (pending[id].issued < mark) n++;
+    return n;
+  endfunction
+
   always @(posedge i_clk) now <= now + 1;
 
   always @(posedge i_clk) begin
@@ -100,6 +109,7 @@ module clb_mmu_walk_mem
         if (expect_ns >= 0 && i_arprot[1] != expect_ns[0])
           fail($sformatf("walk read with ARPROT[1] %0b, context NS %0d", i_arprot[1], expect_ns));
         r.sent = 0;
+        r.issued = now;
         r.addr = u64_t'(i_araddr);
         r.due = now + longint'(lat_min + int'($urandom % (lat_max - lat_min + 1)));
         pending[int'(i_arid)] = r;
