@@ -131,26 +131,26 @@ module clb_mmu_req
   // Entries
   logic [NUM_Q-1:0]              valid_r;
   entry_state_e                  state_r [NUM_Q];
-  logic [NUM_Q-1:0]              xlated_r;
+  logic [NUM_Q-1:0]              translated_r;
   logic [NUM_Q-1:0]              reported_r;
-  logic [NUM_Q-1:0]              aw_clr_r;
+  logic [NUM_Q-1:0]              aw_clear_r;
   burst_t                        burst_r [NUM_Q];
   logic [NUM_Q-1:0]              gen_r;
   logic [NUM_Q-1:0][CTX_W-1:0]   ctx_r;
   logic [NUM_Q-1:0]              pf_en_r;
   logic [WALK_ID_W-1:0]          slot_r [NUM_Q];
-  logic [AW_CNT_W-1:0]           aw_snap_r [NUM_Q];
+  logic [AW_CNT_W-1:0]           aw_snapshot_r [NUM_Q];
   logic [IPA_W-1:0]              xaddr_r [NUM_Q];
-  syndrome_t                     synd_r [NUM_Q];
+  syndrome_t                     syndrome_r [NUM_Q];
 
   logic [NUM_Q-1:0]              valid_nxt;
   entry_state_e                  state_nxt [NUM_Q];
-  logic [NUM_Q-1:0]              xlated_nxt;
+  logic [NUM_Q-1:0]              translated_nxt;
   logic [NUM_Q-1:0]              reported_nxt;
-  logic [NUM_Q-1:0]              aw_clr_nxt;
+  logic [NUM_Q-1:0]              aw_clear_nxt;
   logic [WALK_ID_W-1:0]          slot_nxt [NUM_Q];
   logic [IPA_W-1:0]              xaddr_nxt [NUM_Q];
-  syndrome_t                     synd_nxt [NUM_Q];
+  syndrome_t                     syndrome_nxt [NUM_Q];
 
   // Upstream acceptance
   logic                          aready_r;
@@ -164,29 +164,29 @@ module clb_mmu_req
   logic                          in_high;
   logic                          in_translate;
   logic                          in_ns;
-  syndrome_t                     in_synd;
+  syndrome_t                     in_syndrome;
   burst_t                        in_burst;
   logic [NUM_Q-1:0]              free_vec;
   logic [NUM_Q-1:0]              alloc_vec;
   logic [NUM_Q-1:0]              same_id;
 
   // TLB lookup pipeline
-  logic                          lk_valid_r;
-  logic [NUM_Q-1:0]              lk_vec_r;
-  logic [CTX_W-1:0]              lk_ctx_r;
-  logic [VPN_W-1:0]              lk_vpn_r;
-  logic [PROT_W-1:0]             lk_prot_r;
-  logic [NUM_Q-1:0]              res1_vec_r;
-  logic [NUM_Q-1:0]              res_vec_r;
-  logic                          lk_new;
-  logic                          lk_re;
+  logic                          lookup_valid_r;
+  logic [NUM_Q-1:0]              lookup_sel_r;
+  logic [CTX_W-1:0]              lookup_ctx_r;
+  logic [VPN_W-1:0]              lookup_vpn_r;
+  logic [PROT_W-1:0]             lookup_prot_r;
+  logic [NUM_Q-1:0]              result_pipe_r;
+  logic [NUM_Q-1:0]              result_sel_r;
+  logic                          lookup_new;
+  logic                          lookup_again;
   logic [NUM_Q-1:0]              relook_vec;
-  logic [NUM_Q-1:0]              lookup_vec;
-  logic [NUM_Q-1:0]              lk_sel;
-  logic [IDX_W-1:0]              lk_sel_idx;
-  logic [NUM_Q-1:0]              res_vec;
-  logic                          res_ok;
-  logic [NUM_Q-1:0]              res_ready_vec;
+  logic [NUM_Q-1:0]              lookup_wait_vec;
+  logic [NUM_Q-1:0]              relook_sel;
+  logic [IDX_W-1:0]              relook_idx;
+  logic [NUM_Q-1:0]              result_vec;
+  logic                          result_ok;
+  logic [NUM_Q-1:0]              result_ready;
 
   // Walk requests
   logic [NUM_Q-1:0]              miss_vec;
@@ -223,28 +223,28 @@ module clb_mmu_req
   logic [BURST_W-1:0]            out_burst_r;
   logic [PROT_W-1:0]             out_prot_r;
   logic [USER_W-1:0]             out_user_r;
-  logic                          out_hs;
+  logic                          out_handshake;
   logic                          out_free;
-  logic [NUM_Q-1:0]              iss_cand;
-  logic [NUM_Q-1:0]              iss_sel;
-  logic                          iss_go;
+  logic [NUM_Q-1:0]              issue_cand;
+  logic [NUM_Q-1:0]              issue_sel;
+  logic                          issue_go;
   logic [NUM_Q-1:0]              issued_vec;
   logic [NUM_Q-1:0]              write_load;
   logic [NUM_Q-1:0]              out_sel_r;
   logic                          out_pending_r;
-  logic                          out_xlated_r;
+  logic                          out_translated_r;
   logic                          out_gen_r;
   logic                          out_cancel;
   logic                          out_commit;
-  burst_t                        iss_burst;
-  logic [PPN_W-1:0]              iss_page;
-  logic                          iss_gen;
+  burst_t                        issue_burst;
+  logic [PPN_W-1:0]              issue_page;
+  logic                          issue_gen;
 
   // Local error hand-off
   logic                          err_valid_r;
   logic [ID_W-1:0]               err_id_r;
   logic [LEN_W-1:0]              err_len_r;
-  logic                          err_hs;
+  logic                          err_handshake;
   logic [NUM_Q-1:0]              err_cand;
   logic [NUM_Q-1:0]              err_sel;
   logic                          err_go;
@@ -254,13 +254,13 @@ module clb_mmu_req
   // Fault reports
   logic                          fault_valid_r;
   fault_rec_t                    fault_r;
-  logic [NUM_Q-1:0]              rep_cand;
-  logic [NUM_Q-1:0]              rep_sel;
-  fault_rec_t                    rep_rec;
+  logic [NUM_Q-1:0]              report_cand;
+  logic [NUM_Q-1:0]              report_sel;
+  fault_rec_t                    report_rec;
 
   // Leaving entries and AW progress
   logic [NUM_Q-1:0]              leave;
-  logic                          iss_leave;
+  logic                          issue_leave;
   logic                          aw_out;
   logic [AW_CNT_W-1:0]           aw_acc_cnt_r;
   logic [AW_CNT_W-1:0]           aw_out_cnt_r;
@@ -314,23 +314,23 @@ module clb_mmu_req
   end
 
   always_comb begin
-    in_synd      = '{fault: FAULT_NONE, global_rec: 1'b0, stage2: 1'b0, level: 2'd0, s1walk: 1'b0};
+    in_syndrome  = '{fault: FAULT_NONE, global_rec: 1'b0, stage2: 1'b0, level: 2'd0, s1walk: 1'b0};
     in_translate = 1'b0;
     in_ns        = 1'b0;
     if (!i_enable) begin
       if (in_high) begin
-        in_synd.fault      = FAULT_ADDR_SIZE;
-        in_synd.global_rec = 1'b1;
+        in_syndrome.fault      = FAULT_ADDR_SIZE;
+        in_syndrome.global_rec = 1'b1;
       end
     end else if (!i_stream_valid[in_stream]) begin
-      in_synd.fault      = FAULT_STREAM;
-      in_synd.global_rec = 1'b1;
+      in_syndrome.fault      = FAULT_STREAM;
+      in_syndrome.global_rec = 1'b1;
     end else begin
       in_ns = in_cfg_ns;
       if (in_s1_en || in_s2_en) begin
         in_translate = 1'b1;
       end else if (in_high) begin
-        in_synd.fault = FAULT_ADDR_SIZE;
+        in_syndrome.fault = FAULT_ADDR_SIZE;
       end
     end
   end
@@ -362,69 +362,69 @@ module clb_mmu_req
 
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
-      relook_vec[i] = valid_r[i] && (state_r[i] == ST_RELOOK);
-      lookup_vec[i] = valid_r[i] && (state_r[i] == ST_LOOKUP);
-      miss_vec[i]   = valid_r[i] && (state_r[i] == ST_MISS);
-      ready_vec[i]  = valid_r[i] && (state_r[i] == ST_READY);
-      fault_vec[i]  = valid_r[i] && (state_r[i] == ST_FAULT);
-      order_ok[i]   = IS_WRITE ? (valid_r[i] && !(|(older[i] & ~issued_vec))) : id_head[i];
-      aw_ok[i]      = !i_ar_after_aw || aw_clr_r[i] || (i_aw_out_cnt == aw_snap_r[i]);
-      walk_done_take[i] = i_walk_done_valid && valid_r[i] && (state_r[i] == ST_WALK)
+      relook_vec[i]      = valid_r[i] && (state_r[i] == ST_RELOOK);
+      lookup_wait_vec[i] = valid_r[i] && (state_r[i] == ST_LOOKUP);
+      miss_vec[i]        = valid_r[i] && (state_r[i] == ST_MISS);
+      ready_vec[i]       = valid_r[i] && (state_r[i] == ST_READY);
+      fault_vec[i]       = valid_r[i] && (state_r[i] == ST_FAULT);
+      order_ok[i]        = IS_WRITE ? (valid_r[i] && !(|(older[i] & ~issued_vec))) : id_head[i];
+      aw_ok[i]           = !i_ar_after_aw || aw_clear_r[i] || (i_aw_out_cnt == aw_snapshot_r[i]);
+      walk_done_take[i]  = i_walk_done_valid && valid_r[i] && (state_r[i] == ST_WALK)
                        && (slot_r[i] == i_walk_done_slot);
     end
   end
 
   // Send a new burst's lookup first, and re-lookups after an invalidation in free cycles
-  assign lk_new     = accept && in_translate;
-  assign lk_sel     = oldest(relook_vec, older);
-  assign lk_sel_idx = encode(lk_sel);
-  assign lk_re      = !lk_new && (|relook_vec);
+  assign lookup_new   = accept && in_translate;
+  assign relook_sel   = oldest(relook_vec, older);
+  assign relook_idx   = encode(relook_sel);
+  assign lookup_again = !lookup_new && (|relook_vec);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lk_valid_r <= 1'b0;
-      lk_vec_r   <= '0;
-      lk_ctx_r   <= '0;
-      lk_vpn_r   <= '0;
-      lk_prot_r  <= '0;
-      res1_vec_r <= '0;
-      res_vec_r  <= '0;
+      lookup_valid_r <= 1'b0;
+      lookup_sel_r   <= '0;
+      lookup_ctx_r   <= '0;
+      lookup_vpn_r   <= '0;
+      lookup_prot_r  <= '0;
+      result_pipe_r  <= '0;
+      result_sel_r   <= '0;
     end else begin
-      lk_valid_r <= lk_new || lk_re;
-      lk_vec_r   <= lk_new ? alloc_vec : (lk_re ? lk_sel : '0);
-      if (lk_new) begin
-        lk_ctx_r  <= in_ctx;
-        lk_vpn_r  <= i_aaddr[VA_W-1:PAGE_OFS_W];
-        lk_prot_r <= in_burst.prot;
-      end else if (lk_re) begin
-        lk_ctx_r  <= ctx_r[lk_sel_idx];
-        lk_vpn_r  <= burst_r[lk_sel_idx].addr[VA_W-1:PAGE_OFS_W];
-        lk_prot_r <= burst_r[lk_sel_idx].prot;
+      lookup_valid_r <= lookup_new || lookup_again;
+      lookup_sel_r   <= lookup_new ? alloc_vec : (lookup_again ? relook_sel : '0);
+      if (lookup_new) begin
+        lookup_ctx_r  <= in_ctx;
+        lookup_vpn_r  <= i_aaddr[VA_W-1:PAGE_OFS_W];
+        lookup_prot_r <= in_burst.prot;
+      end else if (lookup_again) begin
+        lookup_ctx_r  <= ctx_r[relook_idx];
+        lookup_vpn_r  <= burst_r[relook_idx].addr[VA_W-1:PAGE_OFS_W];
+        lookup_prot_r <= burst_r[relook_idx].prot;
       end
-      res1_vec_r <= lk_vec_r;
-      res_vec_r  <= res1_vec_r;
+      result_pipe_r <= lookup_sel_r;
+      result_sel_r  <= result_pipe_r;
     end
   end
 
-  assign o_lookup_valid = lk_valid_r && i_rst_n;
-  assign o_lookup_ctx   = lk_ctx_r;
-  assign o_lookup_vpn   = lk_vpn_r;
-  assign o_lookup_prot  = lk_prot_r;
+  assign o_lookup_valid = lookup_valid_r && i_rst_n;
+  assign o_lookup_ctx   = lookup_ctx_r;
+  assign o_lookup_vpn   = lookup_vpn_r;
+  assign o_lookup_prot  = lookup_prot_r;
   assign o_lookup_write = IS_WRITE;
 
   // A hit reported in the cycle of an invalidation may be on a removed entry, so it looks up again
-  assign res_vec       = res_vec_r;
-  assign res_ok        = i_lookup_hit && i_lookup_perm_ok;
-  assign res_ready_vec = (res_ok && !i_inv_valid) ? res_vec : '0;
+  assign result_vec   = result_sel_r;
+  assign result_ok    = i_lookup_hit && i_lookup_perm_ok;
+  assign result_ready = (result_ok && !i_inv_valid) ? result_vec : '0;
 
   // Walk requests, oldest miss first, and a first-use hint for the prefetcher
-  assign hint_set = i_lookup_hit && i_lookup_first_use && (|(res_vec & pf_en_r));
+  assign hint_set = i_lookup_hit && i_lookup_first_use && (|(result_vec & pf_en_r));
 
   always_comb begin
     hint_ctx = '0;
     hint_vpn = '0;
     for (int i = 0; i < NUM_Q; i++) begin
-      if (res_vec[i]) begin
+      if (result_vec[i]) begin
         hint_ctx = hint_ctx | ctx_r[i];
         hint_vpn = hint_vpn | entry_vpn[i];
       end
@@ -452,70 +452,70 @@ module clb_mmu_req
   );
 
   // Issue reads oldest first with no older entry of their ID, and writes from the head only
-  assign out_hs   = o_m_avalid && i_m_aready;
-  assign out_free = !out_valid_r || out_hs;
+  assign out_handshake = o_m_avalid && i_m_aready;
+  assign out_free      = !out_valid_r || out_handshake;
 
   // A write stays in the queue until its AW is first presented, because a full W decision FIFO can
   // hold it back past an invalidation. Such a write is withdrawn and looks up again.
   assign out_commit = IS_WRITE && out_pending_r && o_m_avalid;
-  assign out_cancel = IS_WRITE && out_pending_r && out_xlated_r && i_inv_valid && !i_wdec_ready;
+  assign out_cancel = IS_WRITE && out_pending_r && out_translated_r && i_inv_valid && !i_wdec_ready;
 
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
-      iss_cand[i] = ((ready_vec[i] && !(i_inv_valid && xlated_r[i])) || res_ready_vec[i])
+      issue_cand[i] = ((ready_vec[i] && !(i_inv_valid && translated_r[i])) || result_ready[i])
                  && order_ok[i] && idt_issue_ok[i] && aw_ok[i];
     end
     if (IS_WRITE && err_valid_r) begin
-      iss_cand = '0;
+      issue_cand = '0;
     end
   end
 
-  assign iss_sel = oldest(iss_cand, older);
-  assign iss_go  = out_free && (|iss_cand);
+  assign issue_sel = oldest(issue_cand, older);
+  assign issue_go  = out_free && (|issue_cand);
 
   // Mux the issued burst, taking the page straight from the TLB on a hit this cycle
   always_comb begin
-    iss_burst = '0;
-    iss_page  = '0;
-    iss_gen   = 1'b0;
+    issue_burst = '0;
+    issue_page  = '0;
+    issue_gen   = 1'b0;
     for (int i = 0; i < NUM_Q; i++) begin
-      if (iss_sel[i]) begin
-        iss_burst = iss_burst | burst_r[i];
-        iss_page  = iss_page | (res_vec[i] ? i_lookup_ppn : xaddr_r[i][PA_W-1:PAGE_OFS_W]);
-        iss_gen   = iss_gen | gen_r[i];
+      if (issue_sel[i]) begin
+        issue_burst = issue_burst | burst_r[i];
+        issue_page  = issue_page | (result_vec[i] ? i_lookup_ppn : xaddr_r[i][PA_W-1:PAGE_OFS_W]);
+        issue_gen   = issue_gen | gen_r[i];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r   <= 1'b0;
-      out_pending_r <= 1'b0;
-      out_sel_r     <= '0;
-      out_xlated_r  <= 1'b0;
-      out_gen_r     <= 1'b0;
-      out_id_r      <= '0;
-      out_addr_r    <= '0;
-      out_len_r     <= '0;
-      out_size_r    <= '0;
-      out_burst_r   <= '0;
-      out_prot_r    <= '0;
-      out_user_r    <= '0;
-    end else if (iss_go) begin
-      out_valid_r   <= 1'b1;
-      out_pending_r <= IS_WRITE;
-      out_sel_r     <= iss_sel;
-      out_xlated_r  <= |(iss_sel & (xlated_r | res_vec));
-      out_gen_r     <= iss_gen;
-      out_id_r      <= iss_burst.id;
-      out_addr_r    <= {iss_page, iss_burst.addr[PAGE_OFS_W-1:0]};
-      out_len_r     <= iss_burst.len;
-      out_size_r    <= iss_burst.size;
-      out_burst_r   <= iss_burst.burst;
-      out_prot_r    <= iss_burst.prot;
-      out_user_r    <= iss_burst.user;
+      out_valid_r      <= 1'b0;
+      out_pending_r    <= 1'b0;
+      out_sel_r        <= '0;
+      out_translated_r <= 1'b0;
+      out_gen_r        <= 1'b0;
+      out_id_r         <= '0;
+      out_addr_r       <= '0;
+      out_len_r        <= '0;
+      out_size_r       <= '0;
+      out_burst_r      <= '0;
+      out_prot_r       <= '0;
+      out_user_r       <= '0;
+    end else if (issue_go) begin
+      out_valid_r      <= 1'b1;
+      out_pending_r    <= IS_WRITE;
+      out_sel_r        <= issue_sel;
+      out_translated_r <= |(issue_sel & (translated_r | result_vec));
+      out_gen_r        <= issue_gen;
+      out_id_r         <= issue_burst.id;
+      out_addr_r       <= {issue_page, issue_burst.addr[PAGE_OFS_W-1:0]};
+      out_len_r        <= issue_burst.len;
+      out_size_r       <= issue_burst.size;
+      out_burst_r      <= issue_burst.burst;
+      out_prot_r       <= issue_burst.prot;
+      out_user_r       <= issue_burst.user;
     end else begin
-      if (out_hs || out_cancel) begin
+      if (out_handshake || out_cancel) begin
         out_valid_r <= 1'b0;
       end
       if (out_commit || out_cancel) begin
@@ -543,9 +543,9 @@ module clb_mmu_req
     end
   end
 
-  assign err_sel = oldest(err_cand, older);
-  assign err_hs  = o_err_valid && i_err_ready;
-  assign err_go  = (!err_valid_r || err_hs) && (|err_cand) && idt_err_ok;
+  assign err_sel       = oldest(err_cand, older);
+  assign err_handshake = o_err_valid && i_err_ready;
+  assign err_go        = (!err_valid_r || err_handshake) && (|err_cand) && idt_err_ok;
 
   always_comb begin
     err_burst = '0;
@@ -567,7 +567,7 @@ module clb_mmu_req
       err_valid_r <= 1'b1;
       err_id_r    <= err_burst.id;
       err_len_r   <= err_burst.len;
-    end else if (err_hs) begin
+    end else if (err_handshake) begin
       err_valid_r <= 1'b0;
     end
   end
@@ -582,26 +582,26 @@ module clb_mmu_req
   assign o_wdec_drop  = err_valid_r;
 
   // Report each fault once, oldest first
-  assign rep_cand = fault_vec & ~reported_r;
-  assign rep_sel  = oldest(rep_cand, older);
+  assign report_cand = fault_vec & ~reported_r;
+  assign report_sel  = oldest(report_cand, older);
 
   always_comb begin
-    rep_rec = '0;
+    report_rec = '0;
     for (int i = 0; i < NUM_Q; i++) begin
-      if (rep_sel[i]) begin
-        rep_rec.fault      = synd_r[i].fault;
-        rep_rec.global_rec = synd_r[i].global_rec;
-        rep_rec.ctx        = ctx_r[i];
-        rep_rec.stage2     = synd_r[i].stage2;
-        rep_rec.level      = synd_r[i].level;
-        rep_rec.s1walk     = synd_r[i].s1walk;
-        rep_rec.stream     = burst_r[i].user[TAG_W+:STREAM_W];
-        rep_rec.id         = FAULT_ID_W'(burst_r[i].id);
-        rep_rec.va         = burst_r[i].addr;
-        rep_rec.ipa        = xaddr_r[i];
+      if (report_sel[i]) begin
+        report_rec.fault      = syndrome_r[i].fault;
+        report_rec.global_rec = syndrome_r[i].global_rec;
+        report_rec.ctx        = ctx_r[i];
+        report_rec.stage2     = syndrome_r[i].stage2;
+        report_rec.level      = syndrome_r[i].level;
+        report_rec.s1walk     = syndrome_r[i].s1walk;
+        report_rec.stream     = burst_r[i].user[TAG_W+:STREAM_W];
+        report_rec.id         = FAULT_ID_W'(burst_r[i].id);
+        report_rec.va         = burst_r[i].addr;
+        report_rec.ipa        = xaddr_r[i];
       end
     end
-    rep_rec.write = IS_WRITE;
+    report_rec.write = IS_WRITE;
   end
 
   always_ff @(posedge i_clk) begin
@@ -609,9 +609,9 @@ module clb_mmu_req
       fault_valid_r <= 1'b0;
       fault_r       <= '0;
     end else begin
-      fault_valid_r <= |rep_cand;
-      if (|rep_cand) begin
-        fault_r <= rep_rec;
+      fault_valid_r <= |report_cand;
+      if (|report_cand) begin
+        fault_r <= report_rec;
       end
     end
   end
@@ -620,9 +620,9 @@ module clb_mmu_req
   assign o_fault       = fault_r;
 
   // Reads leave on issue, writes on their first presentation, and faults on the hand-off
-  assign iss_leave = iss_go && !IS_WRITE;
-  assign leave     = (iss_leave ? iss_sel : '0) | (out_commit ? out_sel_r : '0) | (err_go ? err_sel : '0);
-  assign valid_nxt = (valid_r & ~leave) | alloc_vec;
+  assign issue_leave = issue_go && !IS_WRITE;
+  assign leave       = (issue_leave ? issue_sel : '0) | (out_commit ? out_sel_r : '0) | (err_go ? err_sel : '0);
+  assign valid_nxt   = (valid_r & ~leave) | alloc_vec;
 
   // Age and same-ID order
   clb_mmu_req_age #(
@@ -641,7 +641,7 @@ module clb_mmu_req
   );
 
   // Entry state updates
-  assign write_load = (IS_WRITE && iss_go) ? iss_sel : '0;
+  assign write_load = (IS_WRITE && issue_go) ? issue_sel : '0;
 
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
@@ -649,24 +649,24 @@ module clb_mmu_req
       logic                  s2_ok;
       logic [PAGE_OFS_W-1:0] offset;
 
-      state_nxt[i]    = state_r[i];
-      xlated_nxt[i]   = xlated_r[i];
-      reported_nxt[i] = reported_r[i];
-      aw_clr_nxt[i]   = aw_clr_r[i] || (i_aw_out_cnt == aw_snap_r[i]);
-      slot_nxt[i]     = slot_r[i];
-      xaddr_nxt[i]    = xaddr_r[i];
-      synd_nxt[i]     = synd_r[i];
+      state_nxt[i]      = state_r[i];
+      translated_nxt[i] = translated_r[i];
+      reported_nxt[i]   = reported_r[i];
+      aw_clear_nxt[i]   = aw_clear_r[i] || (i_aw_out_cnt == aw_snapshot_r[i]);
+      slot_nxt[i]       = slot_r[i];
+      xaddr_nxt[i]      = xaddr_r[i];
+      syndrome_nxt[i]   = syndrome_r[i];
 
       offset = burst_r[i].addr[PAGE_OFS_W-1:0];
       s1_ok  = s1_perm_ok(i_walk_done.perm, burst_r[i].prot, IS_WRITE);
       s2_ok  = s2_perm_ok(i_walk_done.perm, burst_r[i].prot, IS_WRITE);
 
       if (alloc_vec[i]) begin
-        xlated_nxt[i]   = 1'b0;
-        reported_nxt[i] = 1'b0;
-        aw_clr_nxt[i]   = (i_aw_acc_cnt == i_aw_out_cnt);
-        synd_nxt[i]     = in_synd;
-        if (in_synd.fault != FAULT_NONE) begin
+        translated_nxt[i] = 1'b0;
+        reported_nxt[i]   = 1'b0;
+        aw_clear_nxt[i]   = (i_aw_acc_cnt == i_aw_out_cnt);
+        syndrome_nxt[i]   = in_syndrome;
+        if (in_syndrome.fault != FAULT_NONE) begin
           state_nxt[i] = ST_FAULT;
           xaddr_nxt[i] = '0;
         end else begin
@@ -676,18 +676,18 @@ module clb_mmu_req
       end else begin
         unique case (state_r[i])
           ST_RELOOK: begin
-            if (lk_re && lk_sel[i]) begin
+            if (lookup_again && relook_sel[i]) begin
               state_nxt[i] = ST_LOOKUP;
             end
           end
           ST_LOOKUP: begin
-            if (res_vec[i]) begin
-              if (!res_ok) begin
+            if (result_vec[i]) begin
+              if (!result_ok) begin
                 state_nxt[i] = ST_MISS;
               end else begin
-                state_nxt[i]  = i_inv_valid ? ST_RELOOK : (write_load[i] ? ST_ISSUED : ST_READY);
-                xlated_nxt[i] = 1'b1;
-                xaddr_nxt[i]  = {i_lookup_ppn, PAGE_OFS_W'(0)};
+                state_nxt[i]      = i_inv_valid ? ST_RELOOK : (write_load[i] ? ST_ISSUED : ST_READY);
+                translated_nxt[i] = 1'b1;
+                xaddr_nxt[i]      = {i_lookup_ppn, PAGE_OFS_W'(0)};
               end
             end
           end
@@ -704,15 +704,15 @@ module clb_mmu_req
           end
           ST_WALK: begin
             if (walk_done_take[i]) begin
-              state_nxt[i]  = ST_FAULT;
-              synd_nxt[i]   = '{fault: FAULT_PERMISSION, global_rec: 1'b0, stage2: 1'b0,
+              state_nxt[i]    = ST_FAULT;
+              syndrome_nxt[i] = '{fault: FAULT_PERMISSION, global_rec: 1'b0, stage2: 1'b0,
                                 level: i_walk_done.s1_level, s1walk: 1'b0};
               xaddr_nxt[i]  = '0;
               if (i_walk_done.fault != FAULT_NONE) begin
-                synd_nxt[i].fault  = i_walk_done.fault;
-                synd_nxt[i].stage2 = i_walk_done.fault_stage2;
-                synd_nxt[i].level  = i_walk_done.fault_level;
-                synd_nxt[i].s1walk = i_walk_done.fault_s1walk;
+                syndrome_nxt[i].fault  = i_walk_done.fault;
+                syndrome_nxt[i].stage2 = i_walk_done.fault_stage2;
+                syndrome_nxt[i].level  = i_walk_done.fault_level;
+                syndrome_nxt[i].s1walk = i_walk_done.fault_s1walk;
                 if (i_walk_done.fault_stage2 && i_walk_done.fault_s1walk) begin
                   xaddr_nxt[i] = i_walk_done.fault_ipa;
                 end else if (i_walk_done.fault_stage2) begin
@@ -721,18 +721,18 @@ module clb_mmu_req
               end else if (!s1_ok) begin
                 xaddr_nxt[i] = '0;
               end else if (!s2_ok) begin
-                synd_nxt[i].stage2 = 1'b1;
-                synd_nxt[i].level  = i_walk_done.s2_level;
-                xaddr_nxt[i]       = {i_walk_done.ipa_ppn, offset};
+                syndrome_nxt[i].stage2 = 1'b1;
+                syndrome_nxt[i].level  = i_walk_done.s2_level;
+                xaddr_nxt[i]           = {i_walk_done.ipa_ppn, offset};
               end else begin
-                state_nxt[i]  = ST_READY;
-                xlated_nxt[i] = 1'b1;
-                xaddr_nxt[i]  = {i_walk_done.ppn, PAGE_OFS_W'(0)};
+                state_nxt[i]      = ST_READY;
+                translated_nxt[i] = 1'b1;
+                xaddr_nxt[i]      = {i_walk_done.ppn, PAGE_OFS_W'(0)};
               end
             end
           end
           ST_READY: begin
-            if (i_inv_valid && xlated_r[i]) begin
+            if (i_inv_valid && translated_r[i]) begin
               state_nxt[i] = ST_RELOOK;
             end else if (write_load[i]) begin
               state_nxt[i] = ST_ISSUED;
@@ -744,7 +744,7 @@ module clb_mmu_req
             end
           end
           ST_FAULT: begin
-            if (rep_sel[i]) begin
+            if (report_sel[i]) begin
               reported_nxt[i] = 1'b1;
             end
           end
@@ -759,8 +759,8 @@ module clb_mmu_req
     if (!i_rst_n) begin
       aready_r <= 1'b0;
     end else begin
-      aready_r <= (!(&(valid_r | alloc_vec)) || iss_leave || out_commit || err_go) && !i_inv_valid
-                  && !(|(relook_vec & ~(lk_re ? lk_sel : '0)));
+      aready_r <= (!(&(valid_r | alloc_vec)) || issue_leave || out_commit || err_go) && !i_inv_valid
+                  && !(|(relook_vec & ~(lookup_again ? relook_sel : '0)));
     end
   end
 
@@ -769,18 +769,18 @@ module clb_mmu_req
   // Entry control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r    <= '0;
-      xlated_r   <= '0;
-      reported_r <= '0;
-      aw_clr_r   <= '0;
+      valid_r      <= '0;
+      translated_r <= '0;
+      reported_r   <= '0;
+      aw_clear_r   <= '0;
       for (int i = 0; i < NUM_Q; i++) begin
         state_r[i] <= ST_READY;
       end
     end else begin
-      valid_r    <= valid_nxt;
-      xlated_r   <= xlated_nxt;
-      reported_r <= reported_nxt;
-      aw_clr_r   <= aw_clr_nxt;
+      valid_r      <= valid_nxt;
+      translated_r <= translated_nxt;
+      reported_r   <= reported_nxt;
+      aw_clear_r   <= aw_clear_nxt;
       for (int i = 0; i < NUM_Q; i++) begin
         state_r[i] <= state_nxt[i];
       end
@@ -791,15 +791,15 @@ module clb_mmu_req
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_Q; i++) begin
       if (alloc_vec[i]) begin
-        burst_r[i]   <= in_burst;
-        gen_r[i]     <= i_gen;
-        ctx_r[i]     <= in_ctx;
-        pf_en_r[i]   <= in_pf_en && i_enable;
-        aw_snap_r[i] <= i_aw_acc_cnt;
+        burst_r[i]       <= in_burst;
+        gen_r[i]         <= i_gen;
+        ctx_r[i]         <= in_ctx;
+        pf_en_r[i]       <= in_pf_en && i_enable;
+        aw_snapshot_r[i] <= i_aw_acc_cnt;
       end
-      slot_r[i]  <= slot_nxt[i];
-      xaddr_r[i] <= xaddr_nxt[i];
-      synd_r[i]  <= synd_nxt[i];
+      slot_r[i]     <= slot_nxt[i];
+      xaddr_r[i]    <= xaddr_nxt[i];
+      syndrome_r[i] <= syndrome_nxt[i];
     end
   end
 
@@ -823,9 +823,9 @@ module clb_mmu_req
     .o_issue_ok(idt_issue_ok),
     .o_idle(idt_idle),
     .o_err_ok(idt_err_ok),
-    .i_issue_valid(iss_go),
-    .i_issue_sel(iss_sel),
-    .i_issue_id(iss_burst.id),
+    .i_issue_valid(issue_go),
+    .i_issue_sel(issue_sel),
+    .i_issue_id(issue_burst.id),
     .i_cancel_valid(out_cancel),
     .i_cancel_sel(out_sel_r),
     .i_cancel_gen(out_gen_r),
@@ -843,7 +843,7 @@ module clb_mmu_req
   assign o_gen_busy[1] = idt_gen_busy[1] || (|(valid_r & gen_r));
 
   // AW progress for CTRL.AR_AFTER_AW, counted on the downstream handshake or the fault hand-off
-  assign aw_out = out_hs || err_go;
+  assign aw_out = out_handshake || err_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -890,7 +890,7 @@ module clb_mmu_req
 
   // Ready from the departure count agrees with the next free entries
   ready_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!(&(valid_r | alloc_vec)) || iss_leave || out_commit || err_go) == !(&valid_nxt));
+    (!(&(valid_r | alloc_vec)) || issue_leave || out_commit || err_go) == !(&valid_nxt));
 
   dep_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dep_ok);
@@ -902,7 +902,7 @@ module clb_mmu_req
       && $stable(o_m_auser));
 
   out_held_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid_r && !out_hs && !out_cancel |=> out_valid_r && $stable(out_addr_r) && $stable(out_id_r));
+    out_valid_r && !out_handshake && !out_cancel |=> out_valid_r && $stable(out_addr_r) && $stable(out_id_r));
 
   // The W decision FIFO loses room only to this queue's pushes, which keeps o_m_avalid from falling
   wdec_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -913,28 +913,28 @@ module clb_mmu_req
 
   // Pipelines point at entries in the matching state
   lookup_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(res_vec) && (res_vec & ~valid_r) == '0 && (res_vec & ~lookup_vec) == '0);
+    $onehot0(result_vec) && (result_vec & ~valid_r) == '0 && (result_vec & ~lookup_wait_vec) == '0);
 
   walk_entry_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_accept |-> valid_r[walk_accept_idx] && (state_r[walk_accept_idx] == ST_WALK_REQ));
 
   leave_apart_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(iss_go && err_go) || (iss_sel != err_sel));
+    !(issue_go && err_go) || (issue_sel != err_sel));
 
   // Nothing issues on a TLB translation in the cycle an invalidation takes effect
   inv_issue_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    iss_go && i_inv_valid |-> !(|(iss_sel & (xlated_r | res_vec))));
+    issue_go && i_inv_valid |-> !(|(issue_sel & (translated_r | result_vec))));
 
   // A burst issues only where the ID table has room for it
   issue_idt_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    iss_go |-> |(iss_sel & idt_issue_ok));
+    issue_go |-> |(issue_sel & idt_issue_ok));
 
   // A write waiting for its first presentation is the one entry in the issued state
   write_pending_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issued_vec == (out_pending_r ? out_sel_r : '0) && (!out_pending_r || (out_valid_r && $onehot(out_sel_r))));
 
   write_cancel_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_cancel |-> !o_m_avalid && !iss_go);
+    out_cancel |-> !o_m_avalid && !issue_go);
 
   // The forward and drop decisions of writes never meet
 
@@ -943,11 +943,11 @@ module clb_mmu_req
 
   // A read issues with no older entry of its ID
   read_order_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    iss_go |-> !(|(iss_sel & ~order_ok)));
+    issue_go |-> !(|(issue_sel & ~order_ok)));
 
   // With AR_AFTER_AW, every earlier AW has gone when a read leaves
   ar_after_aw_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ar_after_aw && (iss_go || err_go) |-> !(|(leave & ~aw_ok)));
+    i_ar_after_aw && (issue_go || err_go) |-> !(|(leave & ~aw_ok)));
 
   aw_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_acc_cnt_r - aw_out_cnt_r) <= AW_CNT_W'(NUM_Q + 2));

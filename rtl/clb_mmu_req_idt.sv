@@ -168,8 +168,8 @@ module clb_mmu_req_idt #(
     for (int q = 0; q < NUM_Q; q++) begin
       issue_hit = issue_hit | (entry_hit[q] & {NUM_IDT{i_issue_sel[q]}});
     end
-    issue_new   = !(|issue_hit);
-    cancel_hit  = '0;
+    issue_new  = !(|issue_hit);
+    cancel_hit = '0;
     for (int q = 0; q < NUM_Q; q++) begin
       cancel_hit = cancel_hit | (entry_hit[q] & {NUM_IDT{i_cancel_valid && i_cancel_sel[q]}});
     end
@@ -195,20 +195,20 @@ module clb_mmu_req_idt #(
       logic                 dec_gen;
       logic [NUM_GEN-1:0]   inc;
       logic [NUM_GEN-1:0]   dec;
-      logic [NUM_GEN-1:0]   cdec;
-      dec_gen = nonzero[k][!i_gen] ? !i_gen : i_gen;
+      logic [NUM_GEN-1:0]   cancel_dec;
+      dec_gen    = nonzero[k][!i_gen] ? !i_gen : i_gen;
       id_nxt[k]  = id_r[k];
       err_nxt[k] = err_r[k];
       for (int g = 0; g < NUM_GEN; g++) begin
-        inc[g] = issue_inc[k][g] || (err_alloc[k] && (i_err_gen == 1'(g)));
-        dec[g]  = done_hit[k] && (dec_gen == 1'(g));
-        cdec[g] = cancel_hit[k] && (i_cancel_gen == 1'(g));
+        inc[g]        = issue_inc[k][g] || (err_alloc[k] && (i_err_gen == 1'(g)));
+        dec[g]        = done_hit[k] && (dec_gen == 1'(g));
+        cancel_dec[g] = cancel_hit[k] && (i_cancel_gen == 1'(g));
         cnt_nxt[k][g] = cnt_r[k][g];
         if (inc[g] && !dec[g]) begin
           cnt_nxt[k][g] = cnt_up[k][g];
-        end else if (dec[g] && cdec[g]) begin
+        end else if (dec[g] && cancel_dec[g]) begin
           cnt_nxt[k][g] = cnt_down2[k][g];
-        end else if ((dec[g] || cdec[g]) && !inc[g]) begin
+        end else if ((dec[g] || cancel_dec[g]) && !inc[g]) begin
           cnt_nxt[k][g] = cnt_down[k][g];
         end
       end
