@@ -254,6 +254,7 @@
       tb_error($sformatf("record %0d MULTI %0b after %0d faults, %0d of them certain", rec, fsr[1], n, sure));
     if (irq_status[rec] != (fsr[0] && ((rec == 8) ? model.cfg.girq_en : model.cfg.ctx[rec].irq_en)))
       tb_error($sformatf("IRQ_STATUS[%0d] %0b with record VALID %0b", rec, irq_status[rec], fsr[0]));
+    if (irq != (irq_status[8:0] != 0)) tb_error($sformatf("o_irq %0b with IRQ_STATUS %03h", irq, irq_status[8:0]));
     if (n != 0 && fsr[0]) begin
       hit = 0;
       for (int i = 0; i < (first_only ? 1 : n); i++)

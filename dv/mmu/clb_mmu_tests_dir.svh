@@ -78,7 +78,7 @@
     pt.tables[1] = '{default: 0};
     void'(pt.new_s1(1, 25));
     map_pass_page(1);
-    set_ctx(1);
+    set_ctx(1, 1, 0, 0);
     set_stream(1, 1, 1);
     oa_high = 64'h0100_0000_0000;
 
