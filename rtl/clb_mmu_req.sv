@@ -952,6 +952,17 @@ module clb_mmu_req
   aw_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_acc_cnt_r - aw_out_cnt_r) <= AW_CNT_W'(NUM_Q + 2));
 
+  // Only translated entries issue, and only faults leave for a local response
+  issue_ready_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_go |-> |(issue_sel & (ready_vec | result_ready)));
+
+  err_fault_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err_go |-> |(err_sel & fault_vec));
+
+  // A lookup goes out only for an entry that waits for it
+  lookup_sent_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lookup_valid |-> $onehot(lookup_sel_r) && ((lookup_sel_r & ~lookup_wait_vec) == '0));
+
   // Faults leave only once reported
   err_reported_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     err_go |-> |(err_sel & reported_r));
