@@ -841,12 +841,25 @@
         rd(id + 8, 64'h80 * id, 2, 1);
         wr(id + 12, va_top + 64'h200 * id, 2, 1);
         rd(id + 8, ((va_top >> 1) & ~u64_t'(64'h1F_FFFF)) + 64'h1000 * id, 2, 1);
-        rd(id + 8, va_top + 64'h1000, 2, 1);
+        if (vt0sz[k] > 24) rd(id + 8, va_top + 64'h1000, 2, 1);
       end
       wait_idle();
       progress($sformatf("T0SZ %0d, VT0SZ %0d with SL0 %0d", t0sz[k], vt0sz[k], sl0[k]));
       check_all_records();
     end
+  endtask
+
+  // A stage-2-only context takes a VA above 40 bits as an IPA beyond its size
+  task automatic test_s2_input_beyond_40_bits();
+    short_latency();
+    set_ctrl(1);
+    pt.tables[1] = '{default: 0};
+    void'(pt.new_s2(1, 24, 1));
+    map_pass_page(1);
+    set_ctx(1);
+    set_stream(1, 1, 1);
+    fault_both("s2 IPA of 41 bits", 1, 1, 64'h0100_0000_0000, 3'b011, FAULT_ADDR_SIZE, 1, 0);
+    fault_both("s2 IPA of 48 bits", 1, 1, 64'h8000_0000_1040, 3'b011, FAULT_ADDR_SIZE, 1, 0);
   endtask
 
   task automatic run_dir_test(input string name, output bit found);
@@ -857,6 +870,7 @@
       "mmu_sizes_nested": test_sizes(MODE_NESTED);
       "mmu_sizes_bypass": test_sizes(MODE_BYPASS);
       "mmu_table_geometry": test_table_geometry();
+      "mmu_s2_input_beyond_40_bits": test_s2_input_beyond_40_bits();
       "mmu_faults_s1": test_faults_s1();
       "mmu_faults_s2": test_faults_s2();
       "mmu_stream_faults": test_stream_faults();
