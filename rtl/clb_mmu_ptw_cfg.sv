@@ -21,6 +21,7 @@ module clb_mmu_ptw_cfg
 
   localparam int SZ_W = 6;
   localparam int CALC_W = 7;
+  localparam int DESC_ALIGN = 3;
 
   localparam logic [1:0] LEVEL_0 = 2'd0;
   localparam logic [1:0] LEVEL_1 = 2'd1;
@@ -77,7 +78,8 @@ module clb_mmu_ptw_cfg
     end
   end
 
-  // SL0 must leave 1 to 16 start tables for the IPA size
+  // Refuse SL0 = 3 and a level-2 start that needs more than 16 tables; a start table that the IPA
+  // size does not fill is used from entry 0 and aligned to 8 bytes or more
   always_comb begin
     case (i_sl0)
       SL0_LEVEL_2: begin
@@ -87,13 +89,13 @@ module clb_mmu_ptw_cfg
       end
       SL0_LEVEL_1: begin
         o_s2_root_level = LEVEL_1;
-        o_s2_cfg_bad    = vt0sz > 6'd33;
-        s2_align        = CALC_W'(37) - CALC_W'(vt0sz);
+        o_s2_cfg_bad    = 1'b0;
+        s2_align        = (vt0sz <= 6'd34) ? CALC_W'(37) - CALC_W'(vt0sz) : CALC_W'(DESC_ALIGN);
       end
       SL0_LEVEL_0: begin
         o_s2_root_level = LEVEL_0;
-        o_s2_cfg_bad    = vt0sz != VT0SZ_MIN;
-        s2_align        = CALC_W'(28) - CALC_W'(vt0sz);
+        o_s2_cfg_bad    = 1'b0;
+        s2_align        = (vt0sz <= 6'd25) ? CALC_W'(28) - CALC_W'(vt0sz) : CALC_W'(DESC_ALIGN);
       end
       default: begin
         o_s2_root_level = LEVEL_0;

@@ -217,6 +217,7 @@ module clb_mmu_ptw_slot
   logic                fill_pending;
   logic                stale_now;
   logic                va_wide;
+  logic                s2_va_wide;
 
   // Descriptor decode
   logic [LEVEL_W-1:0]  desc_level;
@@ -244,6 +245,9 @@ module clb_mmu_ptw_slot
   logic                unused_desc;
 
   assign fill_pending = fill1_pending_r || fill2_pending_r;
+
+  // With stage 1 off the VA is the IPA, so VA bits above 39 lie beyond every IPA size
+  assign s2_va_wide = !s1_en_r && (|vpn_r[VPN_W-1:PPN_W]);
   assign stale_now    = stale_r || i_inv_valid;
 
   // Derive the start levels, table alignment and input limits from the snapshot
@@ -320,7 +324,7 @@ module clb_mmu_ptw_slot
 
     case (state_r)
       ST_INIT: begin
-        if (!s1_en_r && (|vpn_r[VPN_W-1:PPN_W])) begin
+        if (!s1_en_r && !s2_en_r && (|vpn_r[VPN_W-1:PPN_W])) begin
           fault_nxt = '{kind: FAULT_ADDR_SIZE, stage2: 1'b0, level: LEVEL_0, s1walk: 1'b0};
           state_nxt = ST_DONE;
         end else if (s1_en_r && va_wide) begin
@@ -424,7 +428,7 @@ module clb_mmu_ptw_slot
         if (s2_cfg_bad_r) begin
           fault_nxt = '{kind: FAULT_TRANSLATION, stage2: 1'b1, level: LEVEL_0, s1walk: s2_table_r};
           state_nxt = ST_DONE;
-        end else if (|(s2_ipa_r[IPA_W-1:PAGE_OFS_W] & ipa_limit_r)) begin
+        end else if ((|(s2_ipa_r[IPA_W-1:PAGE_OFS_W] & ipa_limit_r)) || s2_va_wide) begin
           fault_nxt = '{kind: FAULT_ADDR_SIZE, stage2: 1'b1, level: LEVEL_0, s1walk: s2_table_r};
           state_nxt = ST_DONE;
         end else begin

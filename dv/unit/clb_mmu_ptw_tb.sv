@@ -18,10 +18,11 @@ module clb_mmu_ptw_tb;
   localparam int GEN_DRAIN_LIMIT = 8000;
   localparam int SL0_CTX = 6;
 
-  // SL0 and VT0SZ pairs on each side of the 1 to 16 start table rule
-  localparam int s2_edge[8][2] = '{'{0, 29}, '{1, 34}, '{2, 25}, '{0, 39}, '{1, 33}, '{2, 24}, '{3, 30}, '{0, 30}};
+  // SL0 and VT0SZ pairs on each side of the 16 start table limit, and start tables left short
+  localparam int s2_edge[8][2] = '{'{0, 29}, '{1, 34}, '{2, 25}, '{0, 39}, '{1, 39}, '{2, 24}, '{3, 30}, '{0, 30}};
 
-  localparam longint TBL_IPA_BASE = 64'h4000_0000;
+  localparam longint TBL_IPA_HIGH = 64'h4000_0000;
+  localparam longint TBL_IPA_LOW = 64'h20_0000;
 
   // Expected fault codes, kept apart from the design's enum
   localparam int F_NONE = 0;
@@ -170,6 +171,7 @@ module clb_mmu_ptw_tb;
   longint    tbl_ipa2pa[NUM_CTX][longint];
   int        tbl_s2_level[NUM_CTX];
   longint    tbl_pa_base[NUM_CTX];
+  longint    tbl_ipa_base[NUM_CTX];
   longint    pool_ctx[$];
   longint    pool_vpn[$];
   bit        corrupted[longint];
@@ -251,7 +253,7 @@ module clb_mmu_ptw_tb;
     return (64'h1 << 38) | ((longint'($urandom) << 12) & low_mask(38));
   endfunction
 
-  // Stage-2 settings that leave 1 to 16 start tables
+  // Stage-2 settings that need at most 16 start tables
   function automatic bit s2_cfg_ok(int k);
     int iasize;
     int start;
@@ -260,7 +262,7 @@ module clb_mmu_ptw_tb;
     if (ctx_cfg[k].sl0 == 2'd3) return 1'b0;
     start = (ctx_cfg[k].sl0 == 2'd0) ? 2 : (ctx_cfg[k].sl0 == 2'd1) ? 1 : 0;
     bits = iasize - (12 + 9 * (3 - start));
-    return bits >= 1 && bits <= 13;
+    return bits <= 13;
   endfunction
 
   function automatic bit [63:0] rd(longint pa);
@@ -305,11 +307,14 @@ module clb_mmu_ptw_tb;
       r.fault = F_TRANSLATION;
       return r;
     end
+    // More than 16 start tables is refused; a start table that the IPA size leaves short is used
+    // from entry 0
     bits = iasize - (12 + 9 * (3 - start));
-    if (bits < 1 || bits > 13) begin
+    if (bits > 13) begin
       r.fault = F_TRANSLATION;
       return r;
     end
+    if (bits < 0) bits = 0;
     if ((ipa >> iasize) != 0) begin
       r.fault = F_ADDR_SIZE;
       return r;
@@ -374,7 +379,7 @@ module clb_mmu_ptw_tb;
     r.s1_ap = 1;
     r.s2_ap = 3;
     if (!ctx_cfg[k].s1_en) begin
-      if ((va >> 40) != 0) begin
+      if (!ctx_cfg[k].s2_en && (va >> 40) != 0) begin
         r.fault = F_ADDR_SIZE;
         return r;
       end
@@ -443,7 +448,7 @@ module clb_mmu_ptw_tb;
         r.fault = s.fault;
         r.stage2 = 1'b1;
         r.level = s.level;
-        r.fault_ipa = ipa & ~low_mask(12);
+        r.fault_ipa = ipa & ~low_mask(12) & low_mask(40);
         return r;
       end
       pa = s.pa;
@@ -478,7 +483,7 @@ module clb_mmu_ptw_tb;
       pa = alloc_pa(k, 4096);
       void'(s2_map(k, ipa >> 12, pa >> 12, 3, 3));
     end else begin
-      pa = tbl_pa_base[k] + (ipa - TBL_IPA_BASE);
+      pa = tbl_pa_base[k] + (ipa - tbl_ipa_base[k]);
     end
     tbl_ipa2pa[k][ipa>>12] = pa >> 12;
     return ipa;
@@ -512,7 +517,7 @@ module clb_mmu_ptw_tb;
     bit [63:0] d;
     iasize = 64 - clamp(ctx_cfg[k].vt0sz, 24, 39);
     start = (ctx_cfg[k].sl0 == 2'd0) ? 2 : (ctx_cfg[k].sl0 == 2'd1) ? 1 : 0;
-    bits = iasize - (12 + 9 * (3 - start));
+    bits = clamp(iasize - (12 + 9 * (3 - start)), 0, 13);
     tbl = longint'(ctx_cfg[k].vttbr) & ~low_mask(bits + 3);
     ipa = ipa_page << 12;
     for (int level = start; level <= 3; level++) begin
@@ -722,7 +727,8 @@ module clb_mmu_ptw_tb;
       ctx_cfg[k] = '0;
       pa_next[k] = longint'(k + 1) << 32;
       tbl_pa_base[k] = (longint'(k + 1) << 32) | 64'h4000_0000;
-      ipa_tbl_next[k] = TBL_IPA_BASE;
+      ipa_tbl_next[k] = TBL_IPA_HIGH;
+      tbl_ipa_base[k] = TBL_IPA_HIGH;
       ctx_cfg[k].ns = k[0];
       ctx_cfg[k].t0sz = 6'd16;
       ctx_cfg[k].vt0sz = 6'd24;
@@ -749,8 +755,10 @@ module clb_mmu_ptw_tb;
     ctx_cfg[4].s1_en = 1'b1;
     ctx_cfg[4].s2_en = 1'b1;
     ctx_cfg[4].t0sz = 6'd37;
-    ctx_cfg[4].vt0sz = 6'd28;
+    ctx_cfg[4].vt0sz = 6'd35;
     ctx_cfg[4].sl0 = 2'd1;
+    tbl_ipa_base[4] = TBL_IPA_LOW;
+    ipa_tbl_next[4] = TBL_IPA_LOW;
     tbl_s2_level[4] = 2;
     ctx_cfg[5].s1_en = 1'b1;
     ctx_cfg[5].s2_en = 1'b1;
@@ -773,11 +781,14 @@ module clb_mmu_ptw_tb;
       if (ctx_cfg[k].s2_en) begin
         iasize = 64 - clamp(ctx_cfg[k].vt0sz, 24, 39);
         start = (ctx_cfg[k].sl0 == 2'd0) ? 2 : (ctx_cfg[k].sl0 == 2'd1) ? 1 : 0;
-        bits = clamp(iasize - (12 + 9 * (3 - start)), 1, 13);
+        bits = clamp(iasize - (12 + 9 * (3 - start)), 0, 13);
         root = alloc_pa(k, (k == SL0_CTX) ? 64'h10000 : longint'(8) << bits);
+
+        // Put a one-entry start table at an odd place in its page
+        if (bits == 0 && k != SL0_CTX) root = root + 8 * $urandom_range(1, 511);
         ctx_cfg[k].vttbr = PA_W'(root | (longint'($urandom) & low_mask(bits + 3)));
         if (tbl_s2_level[k] != 3 && ctx_cfg[k].s1_en && ctx_cfg[k].sl0 != 2'd3) begin
-          void'(s2_map(k, TBL_IPA_BASE >> 12, tbl_pa_base[k] >> 12, tbl_s2_level[k], 1));
+          void'(s2_map(k, tbl_ipa_base[k] >> 12, tbl_pa_base[k] >> 12, tbl_s2_level[k], 1));
         end
       end
       if (ctx_cfg[k].s1_en) begin
@@ -1297,7 +1308,13 @@ module clb_mmu_ptw_tb;
     $display("built %0d descriptors for %0d pages, NUM_WALK=%0d", mem.size(), pool_ctx.size(), NUM_WALK);
     begin
       int expected[8];
-      foreach (pool_ctx[j]) expected[ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault]++;
+      int good[NUM_CTX];
+      foreach (pool_ctx[j]) begin
+        expected[ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault]++;
+        if (ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault == F_NONE) good[pool_ctx[j]]++;
+      end
+      $display("pages that translate per context: %0d %0d %0d %0d %0d %0d %0d %0d", good[0], good[1], good[2],
+               good[3], good[4], good[5], good[6], good[7]);
       $display(
         "pages that translate %0d, fault by translation %0d, address size %0d, access %0d, permission %0d, external %0d",
         expected[0], expected[1], expected[2], expected[3], expected[4], expected[5]);
