@@ -63,6 +63,8 @@ module clb_mmu_tlb
   // Invalidation and the used bits
   logic [NUM_TLB-1:0]                  inv_kill;
   logic [NUM_PORTS:0][NUM_TLB-1:0]     touch_chain;
+  logic [NUM_PORTS-1:0][NUM_TLB-1:0]   port_sel;
+  logic [NUM_TLB-1:0]                  lookup_touch;
   logic [NUM_TLB-1:0]                  valid_nxt;
 
   // Probe
@@ -134,8 +136,16 @@ module clb_mmu_tlb
       .o_first_use(o_lookup_first_use[p]),
       .o_ppn(o_lookup_ppn[p]),
       .i_touched(touch_chain[p]),
-      .o_touch(touch_chain[p+1])
+      .o_touch(touch_chain[p+1]),
+      .o_sel(port_sel[p])
     );
+  end
+
+  always_comb begin
+    lookup_touch = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lookup_touch = lookup_touch | port_sel[p];
+    end
   end
 
   // Find valid entries that hold the fill's page under either size
@@ -157,7 +167,7 @@ module clb_mmu_tlb
   assign fill_kill = i_inv_valid && inv_hit(i_inv, i_fill.ctx, i_fill.vpn, i_fill.size, i_fill.s1_size);
   assign fill_take = i_fill_valid && !fill_kill;
 
-  // Replacement takes an invalid entry first, else a round-robin victim
+  // Replacement takes an invalid entry first, else a tree pseudo-LRU victim
   clb_mmu_tlb_alloc #(
     .NUM(NUM_TLB)
   ) u_alloc (
@@ -166,12 +176,14 @@ module clb_mmu_tlb
     .i_match(fill_match),
     .i_free(~valid_r & ~fill_busy),
     .i_busy(fill_busy),
-    .i_take(fill_take && !fill_on_pend),
+    .i_touch(lookup_touch),
+    .i_write(fill_busy),
     .o_target(alloc_target)
   );
 
   assign fill_target = fill_on_pend ? fill_target_r : alloc_target;
 
+  // Register the target and duplicates of every fill, so that only the pending bit waits on the command compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_pend_r   <= 1'b0;
@@ -179,8 +191,8 @@ module clb_mmu_tlb
       fill_match_r  <= '0;
     end else begin
       fill_pend_r   <= fill_take;
-      fill_target_r <= fill_take ? fill_target : '0;
-      fill_match_r  <= fill_take ? fill_match : '0;
+      fill_target_r <= fill_target;
+      fill_match_r  <= fill_match;
     end
   end
 
@@ -194,7 +206,7 @@ module clb_mmu_tlb
   assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.ctx, fill_r.vpn, fill_r.size, fill_r.s1_size);
 
   // Valid bits: invalidation, duplicates of the fill, then the fill itself
-  assign fill_drop = fill_match_r & ~fill_busy;
+  assign fill_drop = fill_pend_r ? (fill_match_r & ~fill_target_r) : '0;
 
   always_comb begin
     valid_nxt = valid_r & ~inv_kill & ~fill_drop;
@@ -285,8 +297,8 @@ module clb_mmu_tlb
 
   fill_target_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
-  fill_match_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_pend_r |-> (fill_match_r == '0));
+  fill_drop_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop & fill_busy)));
   fill_written_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (written_r & ~valid_r) == '0);
   no_overlap_a :

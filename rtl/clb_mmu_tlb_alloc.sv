@@ -1,4 +1,4 @@
-// Fill target and round-robin victim
+// Fill target and tree pseudo-LRU victim
 
 module clb_mmu_tlb_alloc #(
   parameter int NUM = 64
@@ -11,16 +11,25 @@ module clb_mmu_tlb_alloc #(
   input  logic [NUM-1:0] i_free,
   input  logic [NUM-1:0] i_busy,
 
-  // The fill takes o_target in this cycle
-  input  logic           i_take,
+  // Entries hit by lookups and the entry written by a fill in this cycle
+  input  logic [NUM-1:0] i_touch,
+  input  logic [NUM-1:0] i_write,
+
+  // Entry for the fill in this cycle
   output logic [NUM-1:0] o_target
 );
 
-  logic [NUM-1:0] victim_r;
-  logic [NUM-1:0] victim;
-  logic [NUM-1:0] match_first;
-  logic [NUM-1:0] free_first;
-  logic           use_victim;
+  // Tree nodes in heap order: node 1 is the root, node n has children 2n and 2n+1, and leaf e sits at NUM+e.
+  // A node bit of 1 sends the victim search to the right child.
+  localparam int LEVELS = $clog2(NUM);
+
+  logic [NUM-1:1]  node_r;
+  logic [NUM-1:1]  node_nxt;
+  logic [NUM-1:0]  tree_victim;
+  logic [NUM-1:0]  sibling;
+  logic [NUM-1:0]  victim;
+  logic [NUM-1:0]  match_first;
+  logic [NUM-1:0]  free_first;
 
   // Keep the lowest set bit of a vector
   function automatic logic [NUM-1:0] first_set(input logic [NUM-1:0] vec);
@@ -32,19 +41,31 @@ module clb_mmu_tlb_alloc #(
     return vec & ~below;
   endfunction
 
-  // Rotate a one-hot vector up by one
-  function automatic logic [NUM-1:0] rotate_up(input logic [NUM-1:0] vec);
-    return {vec[NUM-2:0], vec[NUM-1]};
-  endfunction
-
   assign match_first = first_set(i_match);
   assign free_first  = first_set(i_free);
 
-  // Step past the entry that a pending fill is about to write
-  assign victim = (|(victim_r & i_busy)) ? rotate_up(victim_r) : victim_r;
+  // Follow the node bits from the root to one leaf
+  always_comb begin
+    for (int e = 0; e < NUM; e++) begin
+      tree_victim[e] = 1'b1;
+      for (int heap = NUM + e; heap > 1; heap = heap / 2) begin
+        if (node_r[heap/2] != heap[0]) begin
+          tree_victim[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take the sibling of an entry that a pending fill is about to write
+  always_comb begin
+    for (int e = 0; e < NUM; e++) begin
+      sibling[e] = tree_victim[e^1];
+    end
+  end
+
+  assign victim = (|(tree_victim & i_busy)) ? sibling : tree_victim;
 
   // Prefer the entry holding the same page, then an invalid entry, then the victim
-  assign use_victim = !(|i_match) && !(|i_free);
   always_comb begin
     if (|i_match) begin
       o_target = match_first;
@@ -55,24 +76,56 @@ module clb_mmu_tlb_alloc #(
     end
   end
 
-  // Advance the victim pointer only when it was used
+  // Point every node away from the entries used in this cycle, the written one first. The fill chosen in this
+  // cycle is ranked only when it is written, one cycle later, which keeps the choice off the tree update path.
+  for (genvar node = 1; node < NUM; node++) begin : g_node
+    localparam int DEPTH = $clog2(node + 1) - 1;
+    localparam int SPAN = NUM >> (DEPTH + 1);
+    localparam int FIRST = (node << (LEVELS - DEPTH)) - NUM;
+
+    logic left_write;
+    logic right_write;
+    logic left_touch;
+    logic right_touch;
+
+    assign left_write   = |i_write[FIRST+:SPAN];
+    assign right_write  = |i_write[FIRST+SPAN+:SPAN];
+    assign left_touch  = |i_touch[FIRST+:SPAN];
+    assign right_touch = |i_touch[FIRST+SPAN+:SPAN];
+
+    always_comb begin
+      if (left_write || right_write) begin
+        node_nxt[node] = left_write;
+      end else if (left_touch || right_touch) begin
+        node_nxt[node] = left_touch;
+      end else begin
+        node_nxt[node] = node_r[node];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      victim_r <= NUM'(1);
-    end else if (i_take && use_victim) begin
-      victim_r <= rotate_up(victim);
+      node_r <= '0;
+    end else begin
+      node_r <= node_nxt;
     end
+  end
+
+  // Check the size that the tree is built for
+  if (NUM < 2 || (NUM & (NUM - 1)) != 0) begin : g_size_check
+    $error("pseudo-LRU tree needs a power-of-two entry count");
   end
 
 `ifndef SYNTHESIS
   victim_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(victim_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(tree_victim));
   target_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> $onehot(o_target));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(o_target));
   busy_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_busy));
   target_not_busy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !(|(o_target & i_busy)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(o_target & i_busy)));
 `endif
 
 endmodule

@@ -34,7 +34,10 @@ module clb_mmu_tlb_port
 
   // First uses claimed by lower ports, and by this one, in this cycle
   input  logic [NUM_TLB-1:0]            i_touched,
-  output logic [NUM_TLB-1:0]            o_touch
+  output logic [NUM_TLB-1:0]            o_touch,
+
+  // Entry read by the select stage in this cycle, for replacement
+  output logic [NUM_TLB-1:0]            o_sel
 );
 
   // Page bits that the block sizes leave to the offset
@@ -99,7 +102,8 @@ module clb_mmu_tlb_port
   end
 
   // Drop an entry invalidated since the compare
-  assign sel = s1_match_r & i_entry_valid;
+  assign sel   = s1_match_r & i_entry_valid;
+  assign o_sel = sel;
 
   // Mux the hit entry
   always_comb begin

@@ -263,7 +263,7 @@ module clb_mmu_wcache
   assign fill_kill = i_inv_valid && inv_hit(i_inv, i_fill.kind, i_fill.ctx, i_fill.level, i_fill.page);
   assign fill_take = i_fill_valid && !fill_kill;
 
-  // Replacement takes an invalid entry first, else a round-robin victim
+  // Replacement takes an invalid entry first, else a tree pseudo-LRU victim
   clb_mmu_tlb_alloc #(
     .NUM(NUM_WC)
   ) u_alloc (
@@ -272,12 +272,14 @@ module clb_mmu_wcache
     .i_match(fill_match),
     .i_free(~valid_r & ~fill_busy),
     .i_busy(fill_busy),
-    .i_take(fill_take && !fill_on_pend),
+    .i_touch(table_sel | leaf_sel),
+    .i_write(fill_busy),
     .o_target(alloc_target)
   );
 
   assign fill_target = fill_on_pend ? fill_target_r : alloc_target;
 
+  // Register the target and duplicates of every fill, so that only the pending bit waits on the command compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_pend_r   <= 1'b0;
@@ -285,8 +287,8 @@ module clb_mmu_wcache
       fill_match_r  <= '0;
     end else begin
       fill_pend_r   <= fill_take;
-      fill_target_r <= fill_take ? fill_target : '0;
-      fill_match_r  <= fill_take ? fill_match : '0;
+      fill_target_r <= fill_target;
+      fill_match_r  <= fill_match;
     end
   end
 
@@ -300,7 +302,7 @@ module clb_mmu_wcache
   assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.kind, fill_r.ctx, fill_r.level, fill_r.page);
 
   // Valid bits: invalidation, duplicates of the fill, then the fill itself
-  assign fill_drop = fill_match_r & ~fill_busy;
+  assign fill_drop = fill_pend_r ? (fill_match_r & ~fill_target_r) : '0;
 
   always_comb begin
     valid_nxt = valid_r & ~inv_kill & ~fill_drop;
@@ -383,8 +385,8 @@ module clb_mmu_wcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> ##2 o_result_valid);
   fill_target_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
-  fill_match_idle_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_pend_r |-> (fill_match_r == '0));
+  fill_drop_apart_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop & fill_busy)));
   no_duplicate_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
   inv_all_a :
