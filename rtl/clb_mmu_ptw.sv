@@ -332,9 +332,10 @@ module clb_mmu_ptw
 
   assign pf_push = pf2_valid_r && !pf2_dup;
 
-  // Hold prefetch pages until two slots are free, since they come in bursts when every slot is busy
-  // with the demand walks of the same page crossings; the oldest page is dropped on overflow
-  assign pf_pop = pf_valid_r[0] && (free_count >= COUNT_W'(2));
+  // Hold prefetch pages until two slots are free, counting the one that the page in the start stage
+  // may take, since they come in bursts when every slot is busy with the demand walks of the same
+  // page crossings; the oldest page is dropped on overflow
+  assign pf_pop = pf_valid_r[0] && (free_count >= COUNT_W'(2) + COUNT_W'(pf3_valid_r));
 
   always_comb begin
     pf_valid_nxt = pf_valid_r;
