@@ -862,6 +862,59 @@
     fault_both("s2 IPA of 48 bits", 1, 1, 64'h8000_0000_1040, 3'b011, FAULT_ADDR_SIZE, 1, 0);
   endtask
 
+  // A walk in flight when an invalidation is written fills neither the TLB nor the walk cache
+  task automatic test_stale_walk(int rounds);
+    u64_t va;
+    u_walk.lat_min = 150;
+    u_walk.lat_max = 200;
+    set_ctrl(1);
+    pt.tables[0] = '{default: 0};
+    void'(pt.new_s2(0, 24, 1));
+    void'(pt.new_s1(0, 16));
+    va = plan_va(0, 0);
+    map_window(0, va, plan_ipa(0, 0), plan_pa(0, 0), 64'h10000, PAGE_4K, PAGE_4K);
+    set_ctx(0);
+    set_stream(0, 1, 0);
+    for (int r = 0; r < rounds; r++) begin
+      int start_reads;
+      u64_t page;
+      u64_t target;
+      page = va + u64_t'(r % 16) * 64'h1000;
+      target = plan_ipa(0, 0) + u64_t'((r * 7 + 3) % 16) * 64'h1000;
+      cold();
+      start_reads = u_walk.reads;
+      rd(0, page + 64'h40, 2);
+      while (u_walk.reads < start_reads + 1 + r % 3) @(posedge clk);
+      model.begin_change();
+      if (r % 2) begin
+        pt.map_s1(0, page, target, PAGE_4K);
+      end else begin
+        u64_t old_table;
+        u64_t new_table;
+        u64_t slot;
+        slot = pt.s1_slot(0, page, 2, 0);
+        old_table = mem.peek(slot) & 64'h0000_00FF_FFFF_F000;
+        new_table = pt.alloc_s1_table(0);
+        for (int i = 0; i < 512; i++)
+          mem.poke(pt.s1_table_pa(0, new_table) + u64_t'(8 * i), mem.peek(old_table + u64_t'(8 * i)));
+        mem.poke(pt.s1_table_pa(0, new_table) + ((page >> 12) & 64'h1FF) * 8, pt.s1_leaf(target, 3, 2'b01, 0, 0, 1));
+        mem.poke(slot, pt.table_desc(new_table));
+      end
+      case (r % 4)
+        0: invalidate(INV_VA, 0, page);
+        1: invalidate(INV_IPA, 0, target);
+        2: invalidate(INV_CTX, 0);
+        default: invalidate(INV_ALL);
+      endcase
+      rd(2, page + 64'h80, 2);
+      sync_wait();
+      rd(1, page + 64'h100, 2);
+      wr(3, page + 64'h300, 2);
+      wait_idle();
+      progress($sformatf("round %0d, %s change", r, (r % 2) ? "leaf" : "table"));
+    end
+  endtask
+
   task automatic run_dir_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -877,6 +930,7 @@
       "mmu_walk_merge": test_walk_merge();
       "mmu_prefetch": test_prefetch();
       "mmu_inv_race": test_inv_race(12);
+      "mmu_stale_walk": test_stale_walk(8);
       "mmu_sync_pair": test_sync_pair(3);
       "mmu_reg_traffic": test_reg_traffic();
       "mmu_apb_secure": test_apb_secure();
