@@ -463,6 +463,16 @@
         set_stream(2, 1, ($urandom % 2) ? 0 : 1);
         sync_wait();
       end
+
+      // Turn translation off and on again under traffic
+      if (i % 10 == 8) begin
+        model.begin_change();
+        set_ctrl(0);
+        sync_wait();
+        model.begin_change();
+        set_ctrl(1);
+        sync_wait();
+      end
     end
     wait fork;
     wait_idle();
