@@ -290,8 +290,13 @@ module clb_mmu_tlb
   end
 
   always_ff @(posedge i_clk) begin
-    written_r     <= (fill_pend_r && !pend_kill) ? fill_target_r : '0;
-    inv_ctx_r     <= i_inv_valid && (i_inv.kind inside {INV_CTX, INV_IPA});
+    if (!i_rst_n) begin
+      written_r <= '0;
+      inv_ctx_r <= 1'b0;
+    end else begin
+      written_r <= (fill_pend_r && !pend_kill) ? fill_target_r : '0;
+      inv_ctx_r <= i_inv_valid && (i_inv.kind inside {INV_CTX, INV_IPA});
+    end
     inv_ctx_num_r <= i_inv.ctx;
   end
 
