@@ -371,10 +371,16 @@ module clb_mmu_wcache
   end
 
   always_ff @(posedge i_clk) begin
-    inv_ctx_r      <= i_inv_valid && (i_inv.kind == INV_CTX);
-    inv_s1_r       <= i_inv_valid && (i_inv.kind inside {INV_VA, INV_IPA});
-    inv_ctx_num_r  <= i_inv.ctx;
-    lookup_valid_r <= i_lookup_valid && !i_lookup.stage2;
+    if (!i_rst_n) begin
+      inv_ctx_r      <= 1'b0;
+      inv_s1_r       <= 1'b0;
+      lookup_valid_r <= 1'b0;
+    end else begin
+      inv_ctx_r      <= i_inv_valid && (i_inv.kind == INV_CTX);
+      inv_s1_r       <= i_inv_valid && (i_inv.kind inside {INV_VA, INV_IPA});
+      lookup_valid_r <= i_lookup_valid && !i_lookup.stage2;
+    end
+    inv_ctx_num_r <= i_inv.ctx;
   end
 
   sel_onehot_a :
