@@ -4,7 +4,7 @@
   function automatic void figure(string name, real value, string unit, real target, bit at_least, string cond);
     bit met;
     met = at_least ? (value >= target) : (value <= target);
-    $display("FIGURE %s %0.2f %s (target %s %0.2f) %s, build DATA_W %0d NUM_WALK %0d NUM_AR %0d NUM_AW %0d, seed %0d: %s",
+    $display("FIGURE %s %0.3f %s (target %s %0.2f) %s, build DATA_W %0d NUM_WALK %0d NUM_AR %0d NUM_AW %0d, seed %0d: %s",
              name, value, unit, at_least ? "at least" : "at most", target, cond, DATA_W, NUM_WALK, NUM_AR, NUM_AW,
              seed, met ? "met" : "MISSED");
     if (!met) tb_error($sformatf("figure %s missed its target", name));
