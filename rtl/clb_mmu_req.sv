@@ -937,7 +937,6 @@ module clb_mmu_req
     out_cancel |-> !o_m_avalid && !issue_go);
 
   // The forward and drop decisions of writes never meet
-
   write_excl_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !IS_WRITE || !(out_valid_r && err_valid_r));
 
@@ -949,10 +948,15 @@ module clb_mmu_req
   ar_after_aw_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ar_after_aw && (issue_go || err_go) |-> !(|(leave & ~aw_ok)));
 
+  // The AW counters stay within a queue of each other, and the out count steps by one at most, so
+  // the read queue's equality test cannot miss it
   aw_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (aw_acc_cnt_r - aw_out_cnt_r) <= AW_CNT_W'(NUM_Q + 2));
 
-  // Only translated entries issue, and only faults leave for a local response
+  aw_out_step_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !IS_WRITE || !(out_handshake && err_go));
+
+  // Only ready entries issue, and only faults leave for a local response
   issue_ready_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue_go |-> |(issue_sel & (ready_vec | result_ready)));
 
