@@ -75,13 +75,11 @@ module clb_mmu_ptw_slot
     ST_INIT,
     ST_S1_LOOKUP,
     ST_S1_LOOKUP_WAIT,
-    ST_S1_ADDR,
     ST_S1_READ,
     ST_S1_WAIT,
     ST_S2_START,
     ST_S2_LOOKUP,
     ST_S2_LOOKUP_WAIT,
-    ST_S2_ADDR,
     ST_S2_READ,
     ST_S2_WAIT,
     ST_DONE,
@@ -164,10 +162,6 @@ module clb_mmu_ptw_slot
   // Stage-1 walk
   logic [LEVEL_W-1:0]  s1_level_r;
   logic [LEVEL_W-1:0]  s1_level_nxt;
-  logic [IPA_W-1:0]    s1_base_r;
-  logic [IPA_W-1:0]    s1_base_nxt;
-  logic                s1_base_pa_r;
-  logic                s1_base_pa_nxt;
   logic [AP_W-1:0]     s1_ap_r;
   logic [AP_W-1:0]     s1_ap_nxt;
   logic                s1_pxn_r;
@@ -184,10 +178,6 @@ module clb_mmu_ptw_slot
   logic [IPA_W-1:0]    s2_ipa_nxt;
   logic [LEVEL_W-1:0]  s2_level_r;
   logic [LEVEL_W-1:0]  s2_level_nxt;
-  logic [PA_W-1:0]     s2_base_r;
-  logic [PA_W-1:0]     s2_base_nxt;
-  logic                s2_root_r;
-  logic                s2_root_nxt;
   logic [AP_W-1:0]     s2_ap_r;
   logic [AP_W-1:0]     s2_ap_nxt;
   logic                s2_xn_r;
@@ -228,6 +218,14 @@ module clb_mmu_ptw_slot
   logic                desc_table;
   logic                desc_no_af;
   logic [PPN_W-1:0]    s1_leaf_ppn;
+
+  // Next table step of each stage
+  logic                s1_step;
+  logic [IPA_W-1:0]    s1_base;
+  logic                s1_base_pa;
+  logic                s2_step;
+  logic [PA_W-1:0]     s2_base;
+  logic                s2_root;
 
   // Stage-2 leaf, from the walk cache or a descriptor
   logic                leaf_found;
@@ -285,8 +283,8 @@ module clb_mmu_ptw_slot
     demand_nxt        = demand_r || i_join;
     stale_nxt         = stale_r || (i_inv_valid && (state_r != ST_IDLE));
     s1_level_nxt      = s1_level_r;
-    s1_base_nxt       = s1_base_r;
-    s1_base_pa_nxt    = s1_base_pa_r;
+    s1_base           = '0;
+    s1_base_pa        = 1'b0;
     s1_ap_nxt         = s1_ap_r;
     s1_pxn_nxt        = s1_pxn_r;
     s1_uxn_nxt        = s1_uxn_r;
@@ -294,8 +292,8 @@ module clb_mmu_ptw_slot
     s2_table_nxt      = s2_table_r;
     s2_ipa_nxt        = s2_ipa_r;
     s2_level_nxt      = s2_level_r;
-    s2_base_nxt       = s2_base_r;
-    s2_root_nxt       = s2_root_r;
+    s2_base           = '0;
+    s2_root           = 1'b0;
     s2_ap_nxt         = s2_ap_r;
     s2_xn_nxt         = s2_xn_r;
     ppn_nxt           = ppn_r;
@@ -308,6 +306,8 @@ module clb_mmu_ptw_slot
     fill2_pending_nxt = fill2_pending_r;
     fill2_nxt         = fill2_r;
     leaf_found        = 1'b0;
+    s1_step           = 1'b0;
+    s2_step           = 1'b0;
     leaf_level        = i_lookup_result.leaf_level;
     leaf_ppn          = (i_lookup_result.leaf_ppn & ~wc_leaf_mask) | (s2_ipa_r[IPA_W-1:PAGE_OFS_W] & wc_leaf_mask);
     leaf_ap           = i_lookup_result.leaf_s2_ap;
@@ -354,26 +354,15 @@ module clb_mmu_ptw_slot
       ST_S1_LOOKUP_WAIT: begin
         if (i_lookup_done) begin
           if (i_lookup_result.table_hit) begin
-            s1_level_nxt   = i_lookup_result.table_level + 1'b1;
-            s1_base_nxt    = {i_lookup_result.table_ppn, PAGE_OFS_W'(0)};
-            s1_base_pa_nxt = 1'b1;
+            s1_level_nxt = i_lookup_result.table_level + 1'b1;
+            s1_base      = {i_lookup_result.table_ppn, PAGE_OFS_W'(0)};
+            s1_base_pa   = 1'b1;
           end else begin
-            s1_level_nxt   = s1_root_level_r;
-            s1_base_nxt    = ttbr_r;
-            s1_base_pa_nxt = !s2_en_r;
+            s1_level_nxt = s1_root_level_r;
+            s1_base      = ttbr_r;
+            s1_base_pa   = !s2_en_r;
           end
-          state_nxt = ST_S1_ADDR;
-        end
-      end
-
-      ST_S1_ADDR: begin
-        if (s1_base_pa_r) begin
-          araddr_nxt = s1_base_r | PA_W'({s1_index(vpn_r, s1_level_r), DESC_SHIFT'(0)});
-          state_nxt  = ST_S1_READ;
-        end else begin
-          s2_ipa_nxt   = s1_base_r | IPA_W'({s1_index(vpn_r, s1_level_r), DESC_SHIFT'(0)});
-          s2_table_nxt = 1'b1;
-          state_nxt    = ST_S2_START;
+          s1_step = 1'b1;
         end
       end
 
@@ -397,13 +386,13 @@ module clb_mmu_ptw_slot
           end else if (desc_table) begin
             // The next table's PA is known only after stage 2, so its cache fill waits
             s1_level_nxt      = s1_level_r + 1'b1;
-            s1_base_nxt       = {desc_oa, PAGE_OFS_W'(0)};
-            s1_base_pa_nxt    = !s2_en_r;
+            s1_base           = {desc_oa, PAGE_OFS_W'(0)};
+            s1_base_pa        = !s2_en_r;
             fill1_level_nxt   = s1_level_r;
             fill1_ppn_nxt     = desc_oa;
             fill1_pending_nxt = !s2_en_r;
             fill1_want_nxt    = s2_en_r;
-            state_nxt         = ST_S1_ADDR;
+            s1_step           = 1'b1;
           end else if (desc_no_af) begin
             fault_nxt = '{kind: FAULT_ACCESS, stage2: 1'b0, level: s1_level_r, s1walk: 1'b0};
             state_nxt = ST_DONE;
@@ -449,21 +438,16 @@ module clb_mmu_ptw_slot
             leaf_found = 1'b1;
           end else if (i_lookup_result.table_hit) begin
             s2_level_nxt = i_lookup_result.table_level + 1'b1;
-            s2_base_nxt  = {i_lookup_result.table_ppn, PAGE_OFS_W'(0)};
-            s2_root_nxt  = 1'b0;
-            state_nxt    = ST_S2_ADDR;
+            s2_base      = {i_lookup_result.table_ppn, PAGE_OFS_W'(0)};
+            s2_root      = 1'b0;
+            s2_step      = 1'b1;
           end else begin
             s2_level_nxt = s2_root_level_r;
-            s2_base_nxt  = vttbr_r;
-            s2_root_nxt  = 1'b1;
-            state_nxt    = ST_S2_ADDR;
+            s2_base      = vttbr_r;
+            s2_root      = 1'b1;
+            s2_step      = 1'b1;
           end
         end
-      end
-
-      ST_S2_ADDR: begin
-        araddr_nxt = s2_base_r | PA_W'({s2_index(s2_ipa_r[IPA_W-1:PAGE_OFS_W], s2_level_r, s2_root_r), DESC_SHIFT'(0)});
-        state_nxt  = ST_S2_READ;
       end
 
       ST_S2_READ: begin
@@ -485,8 +469,8 @@ module clb_mmu_ptw_slot
             state_nxt = ST_DONE;
           end else if (desc_table) begin
             s2_level_nxt      = s2_level_r + 1'b1;
-            s2_base_nxt       = {desc_oa, PAGE_OFS_W'(0)};
-            s2_root_nxt       = 1'b0;
+            s2_base           = {desc_oa, PAGE_OFS_W'(0)};
+            s2_root           = 1'b0;
             fill2_pending_nxt = 1'b1;
             fill2_nxt         = '{
               kind: WC_S2_TABLE,
@@ -497,7 +481,7 @@ module clb_mmu_ptw_slot
               s2_ap: '0,
               s2_xn: 1'b0
             };
-            state_nxt         = ST_S2_ADDR;
+            s2_step           = 1'b1;
           end else if (desc_no_af) begin
             fault_nxt = '{kind: FAULT_ACCESS, stage2: 1'b1, level: s2_level_r, s1walk: s2_table_r};
             state_nxt = ST_DONE;
@@ -533,6 +517,24 @@ module clb_mmu_ptw_slot
       end
     endcase
 
+    // Form the next stage-1 descriptor address, a PA or an IPA that stage 2 translates first
+    if (s1_step) begin
+      if (s1_base_pa) begin
+        araddr_nxt = s1_base | PA_W'({s1_index(vpn_r, s1_level_nxt), DESC_SHIFT'(0)});
+        state_nxt  = ST_S1_READ;
+      end else begin
+        s2_ipa_nxt   = s1_base | IPA_W'({s1_index(vpn_r, s1_level_nxt), DESC_SHIFT'(0)});
+        s2_table_nxt = 1'b1;
+        state_nxt    = ST_S2_START;
+      end
+    end
+
+    // Form the next stage-2 descriptor address
+    if (s2_step) begin
+      araddr_nxt = s2_base | PA_W'({s2_index(s2_ipa_r[IPA_W-1:PAGE_OFS_W], s2_level_nxt, s2_root), DESC_SHIFT'(0)});
+      state_nxt  = ST_S2_READ;
+    end
+
     // Finish a stage-2 translation: a stage-1 table read needs read access at stage 2
     if (leaf_found) begin
       s2_level_nxt = leaf_level;
@@ -555,9 +557,8 @@ module clb_mmu_ptw_slot
 
     // End a stale prefetch walk that nobody waits on at the next step with nothing in flight
     if (stale_now && !demand_r && ((state_nxt == ST_INIT) || (state_nxt == ST_S1_LOOKUP) ||
-                                   (state_nxt == ST_S1_ADDR) || (state_nxt == ST_S1_READ) ||
-                                   (state_nxt == ST_S2_START) || (state_nxt == ST_S2_LOOKUP) ||
-                                   (state_nxt == ST_S2_ADDR) || (state_nxt == ST_S2_READ))) begin
+                                   (state_nxt == ST_S1_READ) || (state_nxt == ST_S2_START) ||
+                                   (state_nxt == ST_S2_LOOKUP) || (state_nxt == ST_S2_READ))) begin
       state_nxt = ST_DONE;
     end
 
@@ -627,16 +628,12 @@ module clb_mmu_ptw_slot
       s2_level_r <= s2_level_nxt;
       fault_r    <= fault_nxt;
     end
-    s1_base_r    <= s1_base_nxt;
-    s1_base_pa_r <= s1_base_pa_nxt;
     s1_ap_r      <= s1_ap_nxt;
     s1_pxn_r     <= s1_pxn_nxt;
     s1_uxn_r     <= s1_uxn_nxt;
     ipa_ppn_r    <= ipa_ppn_nxt;
     s2_table_r   <= s2_table_nxt;
     s2_ipa_r     <= s2_ipa_nxt;
-    s2_base_r    <= s2_base_nxt;
-    s2_root_r    <= s2_root_nxt;
     s2_ap_r      <= s2_ap_nxt;
     s2_xn_r      <= s2_xn_nxt;
     ppn_r        <= ppn_nxt;
