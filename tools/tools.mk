@@ -3,10 +3,14 @@
 # Simulation of one test: tools/sim_run.sh LOG TEST SEED RANDINIT PARAMS...
 SIM_RUN := $(TOOLS_DIR)/sim_run.sh
 
+# Simulation of one MMU test: tools/sim_mmu_run.sh LOG TOP TEST SEED RANDINIT FILELISTS PARAMS...
+SIM_MMU_RUN := $(TOOLS_DIR)/sim_mmu_run.sh
+
 # Structural lint of the elaborated design
 FLOW_HOME ?= /opt/orfs/flow
 RAM_MACROS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
 ELAB_CMD = gatesyn lint --top clb_top --rules chip --no-latches --ours $(RAM_MACROS) --empty-blackboxes -f rtl/clb.f
+MMU_ELAB_CMD = gatesyn lint --top clb_mmu_top --rules chip --no-latches -f rtl/clb_mmu.f
 
 # Synthesis and timing at the slow corner: $(SYNTH_CMD) out=DIR -GNAME=VALUE..
 SYNTH_THREADS ?= 1
