@@ -17,6 +17,19 @@ UNITS = {
 }
 PER_UNIT = 5
 
+# The system MMU's units, and how many of its 30 rows each one gets
+MMU_UNITS = {
+    "clb_mmu_req": ["clb_mmu_req.sv", "clb_mmu_req_idt.sv", "clb_mmu_req_age.sv", "clb_mmu_req_walk.sv"],
+    "clb_mmu_ptw": ["clb_mmu_ptw.sv", "clb_mmu_ptw_slot.sv", "clb_mmu_ptw_cfg.sv", "clb_mmu_ptw_rr.sv"],
+    "clb_mmu_tlb": ["clb_mmu_tlb.sv", "clb_mmu_tlb_port.sv", "clb_mmu_tlb_alloc.sv"],
+    "clb_mmu_wcache": ["clb_mmu_wcache.sv"],
+    "clb_mmu_regs": ["clb_mmu_regs.sv"],
+    "clb_mmu_resp": ["clb_mmu_resp.sv"],
+    "clb_mmu_wdat": ["clb_mmu_wdat.sv"],
+}
+MMU_COUNTS = {"clb_mmu_req": 6, "clb_mmu_ptw": 6, "clb_mmu_tlb": 4, "clb_mmu_wcache": 4, "clb_mmu_regs": 4,
+              "clb_mmu_resp": 3, "clb_mmu_wdat": 3}
+
 # Names that mark a line as control logic
 CONTROL = re.compile(
     r"valid|ready|fire|grant|busy|stop|state|count|ptr|head|tail|elder|hold|sent|retry|credit|done|"
@@ -90,7 +103,7 @@ def add_rows(unit, count, kind, table):
         if row and not row.startswith("#") and len(fields) > 7:
             held.add(fields[7])
     pool = []
-    for name in UNITS[unit]:
+    for name in {**UNITS, **MMU_UNITS}[unit]:
         for number, text in candidates("rtl/" + name):
             line_kind = "control" if CONTROL.search(text) else "data"
             if line_kind == kind and text.strip() not in held:
@@ -105,10 +118,11 @@ def add_rows(unit, count, kind, table):
     return rows
 
 
-def main():
+def main(units, counts):
     rows = []
-    control_left = len(UNITS) * PER_UNIT // 2
-    for position, (unit, files) in enumerate(UNITS.items()):
+    control_left = sum(counts.values()) // 2
+    for position, (unit, files) in enumerate(units.items()):
+        per_unit = counts[unit]
         pool = []
         for name in files:
             for number, text in candidates("rtl/" + name):
@@ -122,18 +136,18 @@ def main():
 
         # Keep half of the whole draw in control logic, letting a unit short of one kind take
         # the other and the units after it make up the difference
-        units_left = len(UNITS) - position
-        control = min(PER_UNIT, -(-control_left // units_left))
+        units_left = len(units) - position
+        control = min(per_unit, -(-control_left // units_left))
         have = {kind: sum(1 for entry in order if entry[3] == kind) for kind in ("control", "data")}
-        control = max(PER_UNIT - have["data"], min(control, have["control"]))
-        wanted = {"control": control, "data": PER_UNIT - control}
+        control = max(per_unit - have["data"], min(control, have["control"]))
+        wanted = {"control": control, "data": per_unit - control}
         control_left -= control
 
         # Take lines that some operator changes, then fill up with either kind
         taken = 0
         for fill in (False, True):
             for name, number, text, kind in order:
-                if taken == PER_UNIT:
+                if taken == per_unit:
                     break
                 if (wanted[kind] == 0 and not fill) or any(row[1:3] == (name, number) for row in rows):
                     continue
@@ -151,9 +165,12 @@ def main():
 
 
 if __name__ == "__main__":
-    # draw.py UNIT COUNT KIND TABLE adds rows to an existing table; with no arguments it draws anew
+    # draw.py UNIT COUNT KIND TABLE adds rows to an existing table; with no arguments it draws the
+    # bridge's table anew, and with --mmu the system MMU's
     if len(sys.argv) == 5:
         for added in add_rows(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]):
             print("\t".join(str(field) for field in added))
+    elif sys.argv[1:] == ["--mmu"]:
+        main(MMU_UNITS, MMU_COUNTS)
     else:
-        main()
+        main(UNITS, {unit: PER_UNIT for unit in UNITS})

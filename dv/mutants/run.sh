@@ -10,14 +10,17 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "${1:-build/mutants}" && cd "${1:-build/mutants}" && pwd)
 jobs=${JOBS:-$(nproc)}
 limit=${MUT_TIMEOUT:-600}
-table=$root/dv/mutants/mutants.tsv
-waivers=$root/dv/mutants/waivers.tsv
+table=$root/${MUT_TABLE:-dv/mutants/mutants.tsv}
+waivers=$root/${MUT_WAIVERS:-dv/mutants/waivers.tsv}
 sim_run=$root/tools/sim_run.sh
+sim_mmu_run=$root/tools/sim_mmu_run.sh
 sim_unit=$root/tools/sim_unit.sh
 start=$(date +%s)
 
 large=(-GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32)
 small=(-GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16)
+mmu_large=(-GDATA_W=256 -GID_W=8 -GNUM_TLB=64 -GNUM_WC=32 -GNUM_WALK=4 -GNUM_AR=16 -GNUM_AW=16 -GNUM_IDT=16 -GNUM_CTX=8)
+mmu_small=(-GDATA_W=128 -GID_W=8 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 -GNUM_AR=8 -GNUM_AW=8 -GNUM_IDT=8 -GNUM_CTX=8)
 
 # Apply one fault: FILE LINE OLD NEW; prints the line it changed, or nothing
 apply_fault() {
@@ -58,6 +61,8 @@ run_row() {
   case "$build" in
     large) params=("${large[@]}") ;;
     small) params=("${small[@]}") ;;
+    mmu_large) params=("${mmu_large[@]}") ;;
+    mmu_small) params=("${mmu_small[@]}") ;;
     *) echo "RESULT $id no-verdict $test: unknown build $build"; return ;;
   esac
   cd "$dir" || return
@@ -68,6 +73,12 @@ run_row() {
     rc=$?
     started='^\[[0-9]+\] phase '
     passed="^PASS clb_wr_trk_tb"
+  elif [[ "$build" == mmu_* ]]; then
+    timeout "$limit" "$sim_mmu_run" "$log" clb_mmu_tb "$name" "$seed" 0 rtl/clb_mmu.f:dv/mmu/clb_mmu_tb.f \
+      "${params[@]}"
+    rc=$?
+    started="^TEST $name starting"
+    passed="^TEST $name PASS"
   else
     timeout "$limit" "$sim_run" "$log" "$name" "$seed" 0 "${params[@]}"
     rc=$?
@@ -99,13 +110,13 @@ run_row() {
   echo "RESULT $id $verdict $test: $file:$at, $detail"
 }
 export -f run_row apply_fault
-export root out limit sim_run sim_unit
-export large_s="${large[*]}" small_s="${small[*]}"
+export root out limit sim_run sim_mmu_run sim_unit
+export large_s="${large[*]}" small_s="${small[*]}" mmu_large_s="${mmu_large[*]}" mmu_small_s="${mmu_small[*]}"
 
 # Run rows in parallel
 run_rows() {
   while IFS= read -r row; do printf '%s\0' "$row"; done |
-    xargs -0 -P "$jobs" -I{} bash -c 'large=($large_s); small=($small_s); IFS=$'"'\t'"' read -r -a f <<< "$1"; run_row "${f[@]}"' _ {}
+    xargs -0 -P "$jobs" -I{} bash -c 'large=($large_s); small=($small_s); mmu_large=($mmu_large_s); mmu_small=($mmu_small_s); IFS=$'"'\t'"' read -r -a f <<< "$1"; run_row "${f[@]}"' _ {}
 }
 
 # Check that every test passes without a fault
