@@ -344,8 +344,7 @@ module clb_proof_wr_trk
     if (i_chk_valid) assume (i_chk_idx == alloc_idx_d_r[1]);
 `elsif CLB_PROOF_WR_ACK_FAILING
 `else
-    // Failing lines finish ahead of every CompAck, so a stream of them can hold a CompAck back
-    // for as long as it lasts. The bound is proved for passing lines only.
+    // Allow passing lines only
     if (i_chk_valid) assume (i_chk_pass);
 `endif
   end
@@ -553,12 +552,12 @@ module clb_proof_wr_trk
         end
       end
       if (u_dut.u_ack.u_ack_rr.held_r) assert (u_dut.ack_req[u_dut.u_ack.u_ack_rr.held_idx_r]);
-      if (u_dut.req_held_r) begin
-        assert (busy_r[u_dut.req_held_idx_r] && checked_r[u_dut.req_held_idx_r] && !failed_r[u_dut.req_held_idx_r]);
-        assert (home_r[u_dut.req_held_idx_r] == (u_dut.req_held_resend_r ? H_RETRIED : H_IDLE));
-        assert (data_r[u_dut.req_held_idx_r]);
+      if (u_dut.u_req.req_held_r) begin
+        assert (busy_r[u_dut.u_req.req_held_idx_r] && checked_r[u_dut.u_req.req_held_idx_r] && !failed_r[u_dut.u_req.req_held_idx_r]);
+        assert (home_r[u_dut.u_req.req_held_idx_r] == (u_dut.u_req.req_held_resend_r ? H_RETRIED : H_IDLE));
+        assert (data_r[u_dut.u_req.req_held_idx_r]);
       end
-      if (u_dut.dsend_held_r) assert (u_dut.dsend_r[u_dut.dsend_held_idx_r]);
+      if (u_dut.u_dsend.held_r) assert (u_dut.dsend_r[u_dut.u_dsend.held_idx_r]);
 `endif
     end
   end
