@@ -10,7 +10,7 @@ wr_wdat prove wd
 wr_wdone prove wd2
 wr_chk prove ck
 wr_split prove sp
-wr_acktime_failing failing trk
+wr_acktime_failing prove trk failing
 wr_done prove trk done
 wr_acktime_chk prove trk chk2
 wr_acktime_chk_cover cover trk chk2
@@ -27,8 +27,6 @@ wr_split_cover cover sp
 
 [options]
 prove: mode prove
-failing: mode bmc
-failing: depth 20
 cover: mode cover
 timeout 300
 order: depth 8
@@ -40,9 +38,10 @@ wd2: depth 8
 ck: depth 8
 sp: depth 8
 cover: depth 24
-wr_acktime: timeout 600
-wr_acktime_chk: timeout 900
-wr_done: timeout 900
+wr_acktime: timeout 360
+wr_acktime_chk: timeout 360
+wr_acktime_failing: timeout 360
+wr_done: timeout 360
 wr_acktime_chk_cover: depth 28
 
 [engines]
@@ -56,7 +55,7 @@ wr_bresp: smtbmc yices
 wr_btime: smtbmc yices
 wr_link: smtbmc yices
 wr_ackgap: smtbmc yices
-failing: smtbmc yices
+wr_acktime_failing: abc pdr
 wr_wdat: smtbmc yices
 wr_wdone: smtbmc yices
 wr_chk: smtbmc yices
@@ -66,9 +65,9 @@ wr_split: smtbmc yices
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 fail: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIL -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 acktime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
-failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_FAILING -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
+failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_FAILING -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=12
 done: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_DONE -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
-chk2: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_CHK2 -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=14
+chk2: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_CHK2 -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=12
 bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 btime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BTIME -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt
 link: read_slang -D CLB_PROOF_WR_LINK -f rtl/clb.f clb_proof_wr_link.sv --top clb_proof_wr_link

@@ -11,7 +11,7 @@ out=$(pwd)/build/formal
 cores=$(nproc)
 jobs=${FORMAL_JOBS:-$(( cores < 4 ? cores : 4 ))}
 tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr reach_order_weak reach_order_strong reach_ack_time reach_resp_rd reach_resp_wr reach_fail reach_tag_wr reach_tag_rd"}
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks wr_order wr_fail wr_acktime wr_acktime_chk wr_bresp wr_btime wr_link wr_ackgap wr_wdat wr_wdone wr_chk wr_split wr_order_cover wr_fail_cover wr_acktime_cover wr_acktime_chk_cover wr_bresp_cover wr_btime_cover wr_link_cover wr_ackgap_cover wr_wdat_cover wr_chk_cover wr_split_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks wr_order wr_fail wr_acktime wr_acktime_chk wr_acktime_failing wr_bresp wr_btime wr_link wr_ackgap wr_wdat wr_wdone wr_chk wr_split wr_order_cover wr_fail_cover wr_acktime_cover wr_acktime_chk_cover wr_bresp_cover wr_btime_cover wr_link_cover wr_ackgap_cover wr_wdat_cover wr_chk_cover wr_split_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
