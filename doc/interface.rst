@@ -369,6 +369,12 @@ Write flow
    of other chains never add to this wait, because a failing line finishes only in a cycle in which
    no CompAck is offered.
 
+   With a home that returns a TXRSP credit whenever the bridge holds none, the CompAck is on TXRSP
+   at most 14 cycles after the later of the Comp on RXRSP and the CompAck of the last older write
+   of its chain. This is the bound that the formal proofs support at the ports. It is added up
+   from the proved bounds of the link and the write tracker, and it includes the RXRSP and TXRSP
+   register stages and the turns of other chains' CompAcks.
+
 Retry and credit grants
 ~~~~~~~~~~~~~~~~~~~~~~~
 
