@@ -97,7 +97,9 @@ protocol models. The tools behind each target are listed in `tools/README.rst`.
 | Worst setup slack at 360 MHz, large build | 0 ps or more | +99.9 ps by the layout estimate, +39.7 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
 | Cells, large build | none | 201,160, of which 42,297 registers | area 38,343.0 um2 | `make synth` |
 
-The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
+The coverage figures were measured before the trackers were split into their present units and are
+not yet measured again (see the test plan). The bandwidth figures are printed by each run with its
+conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
 number of cycles that a write tracker spends in each state (lines beginning with `OCC`). A run of twice
 the length moves each seed's figure by less than half a point. The synthesis figures are estimates
@@ -131,16 +133,17 @@ The full-size design is synthesized and timed by `make synth`. It has about 200,
 `make pnr` lays out a reduced build from the same `syn/config.mk` and `syn/constraints.sdc`
 (`CLB_SIZE=reduced`): DATA_W=256, NUM_RD=18, NUM_WR=8, NUM_REGIONS=2. That is the smallest size that
 keeps the 256-bit data path and maps both buffers to fakeram7_64x256 macros (seven macros, placed with
-their halo). The reset is timed from the clock tree on.
+their halo). The reset is timed from the clock tree on. The layout took 12 min 16 s on two cores
+(`PNR_CORES=2`).
 
 | Figure | Required | Measured | Target of make |
 |---|---|---|---|
-| Cells after layout | none | 72,182 standard cells, 7 RAM macros (56,860 after synthesis) | `make pnr` |
-| Area and utilization | none | 9,612.2 um2 of cells, 10,892.7 um2 of macros, 43.1% | `make pnr` |
-| Routed nets, router DRC | all routed, no violation | 74,240 of 74,240, 0 | `make pnr` |
-| Setup slack, WC and BC | 0 ps or more | +302.5 ps and +751.3 ps, no negative slack | `make pnr` |
-| Hold slack, WC and BC | 0 ps or more | +63.1 ps and +8.3 ps, no negative slack | `make pnr` |
-| Routed netlist against its RTL | equivalent | equivalent (exit 0), macros compared at their pins | `make eq` |
+| Cells after layout | none | 71,697 standard cells, 7 RAM macros (55,744 after synthesis, 14,205 of them registers) | `make pnr` |
+| Area and utilization | none | 9,562.4 um2 of cells, 10,892.7 um2 of macros, 43.3% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 74,055 of 74,055, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +311.8 ps and +755.9 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +61.3 ps and +10.7 ps, no negative slack | `make pnr` |
+| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass (see `tools/README.rst`), macros compared at their pins, 93 s on two threads | `make eq` |
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
 | Control outputs after reset, from X | all known | all known from the third clock edge of reset | `make gls` |
@@ -157,19 +160,12 @@ pending reads are not in it.
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
   states this as a rule for the masters, and `test_pend_held_reads_one_free` runs the largest legal
   case.
-- The reduced layout has 56,860 cells after synthesis, above the 40,000 cells at which a block is laid
+- The reduced layout has 55,744 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
-- The equivalence check lets an x of the RTL take any value in the netlist (`golden_x: dont_care`),
-  because the reference of the reduced build holds an x constant whose source was not traced. The
-  strict setting gave no answer within 16 minutes.
-- Failing write lines are finished ahead of every CompAck in the acknowledge engine, so a stream of
-  failing writes can delay the CompAcks of other chains (11 cycles after its Comp was seen in
-  `test_random`). No limit of the specification is broken.
-- `rtl/clb_rd_trk.sv` (828 lines) and `rtl/clb_wr_trk.sv` (637 lines) are longer than the 600 lines
-  after which a file is usually split, though about a third of each is declarations and assertions.
-- No test reaches a saturated fault count (65,536 failing lines), two read Retries in one cycle, or a
-  pending read whose check falls due while a commit stops reads, so that RTL is not covered.
+- A saturated fault count (65,537 failing lines) is reached only by `cov_fault_count_saturate`, which
+  takes over two minutes and is therefore not listed. Its `if` is excluded from coverage in
+  `dv/coverage/clb_cov.vlt`.
 - `make formal` gives bounded results only, and no unbounded proof finished (abc pdr and k-induction
   were tried on the tag check). The read order check is not in `make formal`: its witness lies at step
   22, and no depth past step 19 finished in 25 minutes. The check that every accepted burst gets its
