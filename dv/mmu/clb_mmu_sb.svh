@@ -45,6 +45,7 @@
   txn_c all_writes[$];
   int   txn_seq;
   int   aw_before_cycle;
+  int   peak_ids;
   int   open_count;
   int   responses;
   int   local_errors;
@@ -201,6 +202,20 @@
       b_issued[id].push_back(t);
     end else begin
       rd_issued[id].push_back(t);
+    end
+
+    // At most NUM_IDT IDs of a channel have bursts downstream that are not answered upstream
+    begin
+      int ids;
+      ids = 0;
+      if (write) begin
+        foreach (wr_open[i]) if (wr_open[i].size() != 0 && wr_open[i][0].issued) ids++;
+      end else begin
+        foreach (rd_open[i]) if (rd_open[i].size() != 0 && rd_open[i][0].issued) ids++;
+      end
+      if (ids > peak_ids) peak_ids = ids;
+      if (ids > NUM_IDT) tb_error($sformatf("%0d IDs have %s bursts downstream, NUM_IDT is %0d", ids,
+                                            write ? "write" : "read", NUM_IDT));
     end
   endfunction
 

@@ -465,6 +465,7 @@ module clb_mmu_tb
     txn_seq = 0;
     responses = 0;
     local_errors = 0;
+    peak_ids = 0;
     mem = new();
     model = new(mem, NUM_CTX);
     pt = new(mem, model);
@@ -488,8 +489,8 @@ module clb_mmu_tb
       $fatal(1, "unknown test %s", test_name);
     end else begin
       end_checks();
-      $display("[%0d] %0d responses, %0d local errors, %0d walk reads, %0d downstream reads, %0d downstream writes",
-               cycle, responses, local_errors, u_walk.reads, u_slave.reads, u_slave.writes);
+      $display("[%0d] %0d responses, %0d local errors, %0d walk reads, %0d downstream reads, %0d downstream writes, %0d IDs downstream at most",
+               cycle, responses, local_errors, u_walk.reads, u_slave.reads, u_slave.writes, peak_ids);
       if (total_errors() == 0) begin
         $display("TEST %s PASS", test_name);
         $finish;
