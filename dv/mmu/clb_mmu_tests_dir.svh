@@ -261,6 +261,27 @@
     if (rec_faults[8].size() != 8) tb_error($sformatf("%0d stream faults recorded, expected 8", rec_faults[8].size()));
     check_record(8);
     fault_both("stream fault", 7, 3, plan_pa(0, 0), 3'b011, FAULT_STREAM, 0, 0, 0, 7);
+
+    // Dropped W beats are taken at full rate
+    begin
+      longint first;
+      longint last;
+      int beats;
+      wr(9, plan_pa(0, 0), 16, 3);
+      beats = 0;
+      while (beats < 16) begin
+        @(posedge clk);
+        if (m_wvalid && s_wready) begin
+          if (beats == 0) first = cycle;
+          last = cycle;
+          beats++;
+        end
+      end
+      wait_idle();
+      $display("[%0d] 16 dropped W beats taken in %0d cycles", cycle, last - first + 1);
+      if (last - first + 1 != 16) tb_error($sformatf("16 dropped W beats took %0d cycles", last - first + 1));
+      check_record(8);
+    end
   endtask
 
   // Several misses to one page make one walk
