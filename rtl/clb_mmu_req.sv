@@ -773,8 +773,13 @@ module clb_mmu_req
       translated_r <= '0;
       reported_r   <= '0;
       aw_clear_r   <= '0;
+      gen_r        <= '0;
+      pf_en_r      <= '0;
       for (int i = 0; i < NUM_Q; i++) begin
-        state_r[i] <= ST_READY;
+        state_r[i]       <= ST_READY;
+        slot_r[i]        <= '0;
+        syndrome_r[i]    <= '0;
+        aw_snapshot_r[i] <= '0;
       end
     end else begin
       valid_r      <= valid_nxt;
@@ -782,7 +787,14 @@ module clb_mmu_req
       reported_r   <= reported_nxt;
       aw_clear_r   <= aw_clear_nxt;
       for (int i = 0; i < NUM_Q; i++) begin
-        state_r[i] <= state_nxt[i];
+        state_r[i]    <= state_nxt[i];
+        slot_r[i]     <= slot_nxt[i];
+        syndrome_r[i] <= syndrome_nxt[i];
+        if (alloc_vec[i]) begin
+          gen_r[i]         <= i_gen;
+          pf_en_r[i]       <= in_pf_en && i_enable;
+          aw_snapshot_r[i] <= i_aw_acc_cnt;
+        end
       end
     end
   end
@@ -791,15 +803,10 @@ module clb_mmu_req
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_Q; i++) begin
       if (alloc_vec[i]) begin
-        burst_r[i]       <= in_burst;
-        gen_r[i]         <= i_gen;
-        ctx_r[i]         <= in_ctx;
-        pf_en_r[i]       <= in_pf_en && i_enable;
-        aw_snapshot_r[i] <= i_aw_acc_cnt;
+        burst_r[i] <= in_burst;
+        ctx_r[i]   <= in_ctx;
       end
-      slot_r[i]     <= slot_nxt[i];
-      xaddr_r[i]    <= xaddr_nxt[i];
-      syndrome_r[i] <= syndrome_nxt[i];
+      xaddr_r[i] <= xaddr_nxt[i];
     end
   end
 
