@@ -429,6 +429,9 @@ module clb_mmu_tb
 
   `include "clb_mmu_sb.svh"
 
+  // APB without wait states
+  always @(posedge clk) if (rst_n && psel && penable && !pready) tb_error("PREADY low in an APB access phase");
+
   // Outputs low during reset, from its second cycle on
   logic rst_seen;
 
