@@ -1,5 +1,8 @@
 // System MMU driving the bridge
 
+// The shared tasks leave out the downstream slave model, which the bridge replaces here
+`define CLB_MMU_CHAIN
+
 module clb_mmu_chain_tb
   import clb_mmu_pkg::*;
   import clb_mmu_ref_pkg::*;
@@ -532,7 +535,6 @@ module clb_mmu_chain_tb
     end
   end
 
-`define CLB_MMU_CHAIN
   `include "clb_mmu_tasks.svh"
   `include "clb_mmu_tests.svh"
 
