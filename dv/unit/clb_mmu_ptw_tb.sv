@@ -1309,9 +1309,11 @@ module clb_mmu_ptw_tb;
     begin
       int expected[8];
       int good[NUM_CTX];
+      int fault;
       foreach (pool_ctx[j]) begin
-        expected[ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault]++;
-        if (ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault == F_NONE) good[pool_ctx[j]]++;
+        fault = ref_walk(int'(pool_ctx[j]), pool_vpn[j]).fault;
+        expected[fault]++;
+        if (fault == F_NONE) good[pool_ctx[j]]++;
       end
       $display("pages that translate per context: %0d %0d %0d %0d %0d %0d %0d %0d", good[0], good[1], good[2],
                good[3], good[4], good[5], good[6], good[7]);
