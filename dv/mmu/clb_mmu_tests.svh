@@ -260,6 +260,30 @@
     check_all_records();
   endtask
 
+  // Short latencies and frequent table changes, to make walks, fills and invalidations meet
+  task automatic test_stress(int mode, int rounds);
+    wins.delete();
+    random_knobs();
+    u_walk.lat_min = 1;
+    u_walk.lat_max = 6;
+`ifndef CLB_MMU_CHAIN
+    u_slave.lat_min = 1;
+    u_slave.lat_max = 10;
+`endif
+    set_ctrl(1, $urandom % 2);
+    for (int c = 0; c < 3; c++) setup_mode(mode, c, c, 1, 1);
+    for (int round = 0; round < rounds; round++) begin
+      fork
+        random_traffic(60, 24, 50);
+      join_none
+      repeat ($urandom % 60) @(posedge clk);
+      random_remap(mode, 3);
+      wait fork;
+    end
+    wait_idle();
+    check_all_records();
+  endtask
+
   task automatic test_smoke();
     short_latency();
     for (int i = 0; i < 8; i++) begin
@@ -278,6 +302,9 @@
       "mmu_rand_s1": test_random_mode(MODE_S1, 600);
       "mmu_rand_s2": test_random_mode(MODE_S2, 600);
       "mmu_rand_nested": test_random_mode(MODE_NESTED, 600);
+      "mmu_stress_nested": test_stress(MODE_NESTED, 16);
+      "mmu_stress_s1": test_stress(MODE_S1, 16);
+      "mmu_stress_s2": test_stress(MODE_S2, 16);
       default: found = 0;
     endcase
   endtask
