@@ -246,7 +246,7 @@
     ipa = {ipa_hi[7:0], ipa_lo};
     n = rec_faults[rec].size();
     sure = 0;
-    foreach (rec_faults[rec][i]) if (!rec_faults[rec][i].maybe) sure++;
+    for (int i = 0; i < n; i++) if (!rec_faults[rec][i].maybe) sure++;
     if ((fsr[0] && n == 0) || (!fsr[0] && sure != 0))
       tb_error($sformatf("record %0d VALID %0b after %0d faults, %0d of them certain (FSR %08h)", rec, fsr[0], n, sure,
                          fsr));

@@ -574,6 +574,7 @@
         random_traffic(200, 8, 50, 0);
       join_none
       repeat (300 + $urandom % 600) @(posedge clk);
+      reg_write(12'h004, 32'h1);
       progress($sformatf("reset %0d with %0d bursts open and %0d walk reads pending", r, open_count,
                          u_walk.pending.size()));
       disable fork;
@@ -590,6 +591,18 @@
       if (!m_arvalid || !m_awvalid) tb_error("the first access after reset was not presented");
       wait_idle();
       walk_ns_set = 0;
+
+      // Registers, SYNC and fault records are back at their reset values
+      begin
+        bit [31:0] v;
+        reg_read(12'h008, v);
+        if (v != 0) tb_error($sformatf("SYNC_STATUS %0h after reset", v));
+        reg_check(12'h000, 0);
+        reg_check(12'h040, 0);
+        reg_check(ctx_reg(0, 0), 0);
+        reg_check(ctx_reg(1, 12), 0);
+        check_all_records();
+      end
     end
     set_ctrl(1);
     wins.delete();
