@@ -674,7 +674,7 @@ module clb_mmu_req
           xaddr_nxt[i] = i_aaddr[PA_W-1:0];
         end
       end else begin
-        unique case (state_r[i])
+        case (state_r[i])
           ST_RELOOK: begin
             if (lookup_again && relook_sel[i]) begin
               state_nxt[i] = ST_LOOKUP;
