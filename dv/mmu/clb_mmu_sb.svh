@@ -406,6 +406,11 @@
                                  t.down_resp[k], txn_str(t)));
           end else begin
             if (k == 0) refresh(t);
+            if (k == 0 && t.ar_after_aw)
+              for (int w = 0; w < t.aw_before; w++)
+                if (!all_writes[w].issued && !may_fault(all_writes[w]))
+                  tb_error($sformatf("faulting read %s answered before older %s with AR_AFTER_AW set", txn_str(t),
+                                     txn_str(all_writes[w])));
             if (!may_fault(t)) begin
               tb_error($sformatf("local R beat resp %0d on %s, expected %s", s_rresp, txn_str(t),
                                  outcome_str(t.outcomes[0])));
