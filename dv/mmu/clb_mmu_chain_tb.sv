@@ -1,5 +1,8 @@
 // System MMU driving the bridge
 
+// The shared tasks leave out the downstream slave model, which the bridge replaces here
+`define CLB_MMU_CHAIN
+
 module clb_mmu_chain_tb
   import clb_mmu_pkg::*;
   import clb_mmu_ref_pkg::*;
@@ -517,6 +520,9 @@ module clb_mmu_chain_tb
 
   `include "clb_mmu_sb.svh"
 
+  // APB without wait states
+  always @(posedge clk) if (rst_n && psel && penable && !pready) tb_error("PREADY low in an APB access phase");
+
   // Outputs low during reset, from its second cycle on
   logic rst_seen;
 
@@ -529,7 +535,6 @@ module clb_mmu_chain_tb
     end
   end
 
-`define CLB_MMU_CHAIN
   `include "clb_mmu_tasks.svh"
   `include "clb_mmu_tests.svh"
 

@@ -45,6 +45,7 @@
   txn_c all_writes[$];
   int   txn_seq;
   int   aw_before_cycle;
+  int   peak_ids;
   int   open_count;
   int   responses;
   int   local_errors;
@@ -201,6 +202,20 @@
       b_issued[id].push_back(t);
     end else begin
       rd_issued[id].push_back(t);
+    end
+
+    // At most NUM_IDT IDs of a channel have bursts downstream that are not answered upstream
+    begin
+      int ids;
+      ids = 0;
+      if (write) begin
+        foreach (wr_open[i]) if (wr_open[i].size() != 0 && wr_open[i][0].issued) ids++;
+      end else begin
+        foreach (rd_open[i]) if (rd_open[i].size() != 0 && rd_open[i][0].issued) ids++;
+      end
+      if (ids > peak_ids) peak_ids = ids;
+      if (ids > NUM_IDT) tb_error($sformatf("%0d IDs have %s bursts downstream, NUM_IDT is %0d", ids,
+                                            write ? "write" : "read", NUM_IDT));
     end
   endfunction
 
@@ -391,6 +406,11 @@
                                  t.down_resp[k], txn_str(t)));
           end else begin
             if (k == 0) refresh(t);
+            if (k == 0 && t.ar_after_aw)
+              for (int w = 0; w < t.aw_before; w++)
+                if (!all_writes[w].issued && !may_fault(all_writes[w]))
+                  tb_error($sformatf("faulting read %s answered before older %s with AR_AFTER_AW set", txn_str(t),
+                                     txn_str(all_writes[w])));
             if (!may_fault(t)) begin
               tb_error($sformatf("local R beat resp %0d on %s, expected %s", s_rresp, txn_str(t),
                                  outcome_str(t.outcomes[0])));

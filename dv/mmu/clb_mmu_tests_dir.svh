@@ -261,6 +261,27 @@
     if (rec_faults[8].size() != 8) tb_error($sformatf("%0d stream faults recorded, expected 8", rec_faults[8].size()));
     check_record(8);
     fault_both("stream fault", 7, 3, plan_pa(0, 0), 3'b011, FAULT_STREAM, 0, 0, 0, 7);
+
+    // Dropped W beats are taken at full rate
+    begin
+      longint first;
+      longint last;
+      int beats;
+      wr(9, plan_pa(0, 0), 16, 3);
+      beats = 0;
+      while (beats < 16) begin
+        @(posedge clk);
+        if (m_wvalid && s_wready) begin
+          if (beats == 0) first = cycle;
+          last = cycle;
+          beats++;
+        end
+      end
+      wait_idle();
+      $display("[%0d] 16 dropped W beats taken in %0d cycles", cycle, last - first + 1);
+      if (last - first + 1 != 16) tb_error($sformatf("16 dropped W beats took %0d cycles", last - first + 1));
+      check_record(8);
+    end
   endtask
 
   // Several misses to one page make one walk
@@ -553,6 +574,7 @@
         random_traffic(200, 8, 50, 0);
       join_none
       repeat (300 + $urandom % 600) @(posedge clk);
+      reg_write(12'h004, 32'h1);
       progress($sformatf("reset %0d with %0d bursts open and %0d walk reads pending", r, open_count,
                          u_walk.pending.size()));
       disable fork;
@@ -569,6 +591,18 @@
       if (!m_arvalid || !m_awvalid) tb_error("the first access after reset was not presented");
       wait_idle();
       walk_ns_set = 0;
+
+      // Registers, SYNC and fault records are back at their reset values
+      begin
+        bit [31:0] v;
+        reg_read(12'h008, v);
+        if (v != 0) tb_error($sformatf("SYNC_STATUS %0h after reset", v));
+        reg_check(12'h000, 0);
+        reg_check(12'h040, 0);
+        reg_check(ctx_reg(0, 0), 0);
+        reg_check(ctx_reg(1, 12), 0);
+        check_all_records();
+      end
     end
     set_ctrl(1);
     wins.delete();
