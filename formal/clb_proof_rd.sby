@@ -1,0 +1,43 @@
+[tasks]
+rd_order kind order
+rd_order_cover cover order
+rd_resp kind resp
+rd_resp_cover cover resp
+
+[options]
+kind: mode prove
+order: depth 4
+resp: depth 2
+cover: mode cover
+cover: depth 30
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+order: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
+order: prep -top clb_proof_rd_trk
+order: cutpoint w:u_dut.retry_vec w:u_dut.resend_pending w:u_dut.resend_idx w:u_dut.rx_done_vec w:u_dut.written_vec w:u_dut.written_err w:u_dut.ret_space
+order: delete t:$check n:u_dut.u_receive.* %i
+resp: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RESP -f rtl/clb.f clb_proof_rd_resp.sv --top clb_proof_rd_resp
+resp: prep -top clb_proof_rd_resp
+flatten
+setundef -undriven -anyseq
+order: delete t:$check n:*req_stable_a n:*resend_retried_a %u %i
+resp: delete t:$check n:*rline_stable_a n:*r_stable_a %u %i
+memory_map
+opt -fast
+techmap
+opt -fast
+splitnets
+select -set coi t:$check %ci*
+select -set drop * @coi %d
+delete @drop
+opt_clean
+
+[files]
+rtl ../build/formal/unit_rtl
+rtl/clb.f ../rtl/clb.f
+clb_proof_rd_trk.sv
+clb_proof_rd_resp.sv
