@@ -3,11 +3,14 @@ rd_order kind order
 rd_order_cover cover order
 rd_resp kind resp
 rd_resp_cover cover resp
+rd_recv kind recv
+rd_recv_cover cover recv
 
 [options]
 kind: mode prove
 order: depth 4
 resp: depth 2
+recv: depth 4
 cover: mode cover
 cover: depth 30
 timeout 300
@@ -22,10 +25,13 @@ order: cutpoint w:u_dut.retry_vec w:u_dut.resend_pending w:u_dut.resend_idx w:u_
 order: delete t:$check n:u_dut.u_receive.* %i
 resp: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RESP -f rtl/clb.f clb_proof_rd_resp.sv --top clb_proof_rd_resp
 resp: prep -top clb_proof_rd_resp
+recv: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RECV -f rtl/clb.f clb_proof_rd_recv.sv --top clb_proof_rd_recv
+recv: prep -top clb_proof_rd_recv
 flatten
 setundef -undriven -anyseq
 order: delete t:$check n:*req_stable_a n:*resend_retried_a %u %i
 resp: delete t:$check n:*rline_stable_a n:*r_stable_a %u %i
+recv: delete t:$check n:*rline_stable_a %i
 memory_map
 opt -fast
 techmap
@@ -41,3 +47,4 @@ rtl ../build/formal/unit_rtl
 rtl/clb.f ../rtl/clb.f
 clb_proof_rd_trk.sv
 clb_proof_rd_resp.sv
+clb_proof_rd_recv.sv
