@@ -1,6 +1,8 @@
 [tasks]
-rd_order kind order
-rd_order_cover cover order
+rd_order kind order order_only
+rd_order_cover cover order order_only
+rd_tag kind order tag
+rd_tag_cover cover order tag
 rd_resp kind resp
 rd_resp_cover cover resp
 rd_recv kind recv
@@ -19,7 +21,8 @@ timeout 300
 smtbmc yices
 
 [script]
-order: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
+order_only: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
+tag: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -D CLB_PROOF_RD_TAG -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
 order: prep -top clb_proof_rd_trk
 order: cutpoint w:u_dut.retry_vec w:u_dut.resend_pending w:u_dut.resend_idx w:u_dut.rx_done_vec w:u_dut.written_vec w:u_dut.written_err w:u_dut.ret_space
 order: delete t:$check n:u_dut.u_receive.* %i

@@ -158,6 +158,26 @@ module clb_proof_rd_trk
     end
   end
 
+  // Fields of each line as allocated and checked
+  logic [NUM_RD-1:0][LINE_ADDR_W-1:0] line_m;
+  logic [NUM_RD-1:0][TAG_W-1:0]       tag_m;
+  logic [NUM_RD-1:0][MASTER_W-1:0]    master_m;
+  logic [NUM_RD-1:0]                  nonsecure_m;
+  logic [NUM_RD-1:0]                  snoop_m;
+  logic [RD_IDX_W-1:0]                req_idx;
+
+  assign req_idx = o_req.txn_id[RD_IDX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_rd) begin
+      line_m[i_alloc_rd_idx]      <= i_alloc_desc.line;
+      tag_m[i_alloc_rd_idx]       <= i_alloc_desc.tag;
+      master_m[i_alloc_rd_idx]    <= i_alloc_desc.master;
+      nonsecure_m[i_alloc_rd_idx] <= i_alloc_desc.prot[1];
+    end
+    if (i_chk_valid) snoop_m[i_chk_idx] <= i_chk_snoop;
+  end
+
   // Watched ID, held for the whole run, and the allocation order of its lines
   logic [ID_W-1:0] watch_id_r;
 
@@ -303,6 +323,31 @@ module clb_proof_rd_trk
         end
       end
       cover (ret_watched && overtaken_r && (ret_cnt_r == SEQ_W'(1)));
+`endif
+
+`ifdef CLB_PROOF_RD_TAG
+      // Every request carries the fields of its line as allocated, and the opcode of its check
+      if (o_req_valid) begin
+        assert (live_r[req_idx]);
+        assert ((u_dut.chk_r[req_idx] && u_dut.pass_r[req_idx]) || (i_chk_valid && (i_chk_idx == req_idx) && i_chk_pass));
+        assert (o_req.txn_id[TXN_ID_W-1:RD_IDX_W] == '0);
+        assert (o_req.tag == tag_m[req_idx]);
+        assert (o_req.line == line_m[req_idx]);
+        assert (o_req.master == master_m[req_idx]);
+        assert (o_req.non_secure == nonsecure_m[req_idx]);
+        if (i_chk_valid && (i_chk_idx == req_idx)) assert (o_req.op == (i_chk_snoop ? OP_READ_ONCE : OP_READ_NO_SNOOP));
+        else assert (o_req.op == (snoop_m[req_idx] ? OP_READ_ONCE : OP_READ_NO_SNOOP));
+      end
+      for (int t = 0; t < NUM_RD; t++) begin
+        if (live_r[t]) begin
+          assert (u_dut.tag_r[t] == tag_m[t]);
+          assert (u_dut.line_r[t] == line_m[t]);
+          assert (u_dut.master_r[t] == master_m[t]);
+          assert (u_dut.non_secure_r[t] == nonsecure_m[t]);
+          if (u_dut.chk_r[t]) assert (u_dut.snoop_r[t] == snoop_m[t]);
+        end
+      end
+      cover (o_req_valid && i_req_ready && (o_req.tag != '0) && !o_req_resend);
 `endif
     end
   end
