@@ -12,7 +12,7 @@ cores=$(nproc)
 jobs=${FORMAL_JOBS:-$(( cores < 4 ? cores : 4 ))}
 tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr reach_order_weak reach_order_strong reach_ack_time reach_resp_rd reach_resp_wr reach_fail reach_tag_wr reach_tag_rd"}
 # Unbounded read-side unit proofs and their witnesses
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_recv rd_recv_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_recv rd_recv_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
@@ -50,7 +50,7 @@ export -f reach_prop
 run_task() {
   local task=$1 sby_file=clb_formal.sby start status result detail
   [ "$task" = "units" ] && sby_file=clb_units.sby
-  case "$task" in rd_*) sby_file=clb_proof_rd.sby ;; esac
+  case "$task" in rd_*) sby_file=clb_proof_rd.sby ;; chk_*) sby_file=clb_proof_chk.sby ;; esac
   start=$(date +%s)
   echo "formal: $task started"
   (cd formal && sby -f "$sby_file" -d "$out/$task" "$task") >"$out/$task.log" 2>&1
