@@ -7,12 +7,15 @@ rd_resp kind resp
 rd_resp_cover cover resp
 rd_recv kind recv
 rd_recv_cover cover recv
+rd_split kind split
+rd_split_cover cover split
 
 [options]
 kind: mode prove
 order: depth 4
 resp: depth 2
 recv: depth 4
+split: depth 4
 cover: mode cover
 cover: depth 30
 timeout 300
@@ -30,6 +33,8 @@ resp: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RESP -f rtl/clb.f clb_proof_rd_res
 resp: prep -top clb_proof_rd_resp
 recv: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RECV -f rtl/clb.f clb_proof_rd_recv.sv --top clb_proof_rd_recv
 recv: prep -top clb_proof_rd_recv
+split: read_slang -U SYNTHESIS -D CLB_PROOF_RD_SPLIT -f rtl/clb.f clb_proof_rd_split.sv --top clb_proof_rd_split
+split: prep -top clb_proof_rd_split
 flatten
 setundef -undriven -anyseq
 order: delete t:$check n:*req_stable_a n:*resend_retried_a %u %i
@@ -51,3 +56,4 @@ rtl/clb.f ../rtl/clb.f
 clb_proof_rd_trk.sv
 clb_proof_rd_resp.sv
 clb_proof_rd_recv.sv
+clb_proof_rd_split.sv
