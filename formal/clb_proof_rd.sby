@@ -5,6 +5,8 @@ rd_tag kind order tag
 rd_tag_cover cover order tag
 rd_resp kind resp
 rd_resp_cover cover resp
+rd_live kind live
+rd_live_cover cover live
 rd_recv kind recv
 rd_recv_cover cover recv
 rd_split kind split
@@ -14,6 +16,7 @@ rd_split_cover cover split
 kind: mode prove
 order: depth 4
 resp: depth 2
+live: depth 4
 recv: depth 4
 split: depth 4
 cover: mode cover
@@ -35,6 +38,9 @@ recv: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RECV -f rtl/clb.f clb_proof_rd_rec
 recv: prep -top clb_proof_rd_recv
 split: read_slang -U SYNTHESIS -D CLB_PROOF_RD_SPLIT -f rtl/clb.f clb_proof_rd_split.sv --top clb_proof_rd_split
 split: prep -top clb_proof_rd_split
+live: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RESP -D CLB_PROOF_RD_LIVE -f rtl/clb.f clb_proof_rd_resp.sv --top clb_proof_rd_resp
+live: prep -top clb_proof_rd_resp
+live: delete t:$check n:*rline_stable_a n:*r_stable_a %u %i
 flatten
 setundef -undriven -anyseq
 order: delete t:$check n:*req_stable_a n:*resend_retried_a %u %i

@@ -205,6 +205,31 @@ module clb_proof_rd_resp
     queued_beats = (entry_valid[0] ? entry_left[0] : '0) + (entry_valid[1] ? entry_left[1] : '0);
   end
 
+  // Cycles since the watched line arrived, against a limit of two cycles a beat
+  localparam int AGE_W = COUNT_W + 2;
+
+  logic             rready_low_r;
+  logic [AGE_W-1:0] age_r;
+  logic [AGE_W-1:0] limit_r;
+  logic [AGE_W+1:0] potential;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_low_r <= 1'b0;
+    end else begin
+      rready_low_r <= !i_rready;
+    end
+    if (rline_fire && i_pick && !watch_used_r) begin
+      age_r   <= '0;
+      limit_r <= 2 * (AGE_W'(owed_r - COUNT_W'(r_fire)) + AGE_W'(beats_r[i_rline_idx])) + 1'b1;
+    end else if (watch_r) begin
+      age_r <= age_r + 1'b1;
+    end
+  end
+
+  assign potential = (AGE_W + 2)'(age_r) + 2 * ((AGE_W + 2)'(ahead_r) + (AGE_W + 2)'(watch_beats_r) - (AGE_W + 2)'(sent_r))
+                   + (AGE_W + 2)'(!u_dut.rvalid_r) - (AGE_W + 2)'(u_dut.rvalid_r && rready_low_r);
+
   // Neighbour behaviour
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -213,6 +238,11 @@ module clb_proof_rd_resp
         assume (!live_r[i_alloc_rd_idx]);
         assume ((i_alloc_desc.beats != '0) && (i_alloc_desc.beats <= BEATS_W'(LINE_BYTES)));
       end
+
+`ifdef CLB_PROOF_RD_LIVE
+      // RREADY is never low for two cycles in a row
+      if (rready_low_r) assume (i_rready);
+`endif
 
       // Each allocated line is offered once and held until taken
       if (i_rline_valid) assume (live_r[i_rline_idx] && !taken_r[i_rline_idx]);
@@ -301,6 +331,17 @@ module clb_proof_rd_resp
           assert (u_dut.rend_r == ((entry_watched == '0)));
         end
       end
+`ifdef CLB_PROOF_RD_LIVE
+      // A line that arrives is sent within two cycles for each beat up to its last, plus one
+      if (watch_r) begin
+        assert (age_r <= limit_r);
+        assert (potential <= (AGE_W + 2)'(limit_r));
+        assert (sent_r < watch_beats_r);
+        assert (32'(owed_r) <= 3 * LINE_BYTES);
+        assert (32'(limit_r) <= 2 * 4 * LINE_BYTES + 1);
+      end
+      cover (watch_beat && watch_final && (age_r == limit_r - 1'b1));
+`endif
       cover (watch_beat && watch_final && watch_last_r && (watch_beats_r > BEATS_W'(1)) && watch_used_r);
 `endif
     end
