@@ -14,7 +14,8 @@ cover: depth 20
 timeout 300
 
 [engines]
-smtbmc yices
+kind: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 wr_tag: read_slang -U SYNTHESIS -f rtl/clb.f clb_proof_chk_wr_tag.sv --top clb_proof_chk_wr_tag

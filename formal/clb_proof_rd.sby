@@ -24,7 +24,8 @@ cover: depth 30
 timeout 300
 
 [engines]
-smtbmc yices
+kind: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 order_only: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk

@@ -21,6 +21,7 @@ for tool in sby yosys yosys-abc yices-smt2 python3; do
     exit 1
   fi
 done
+command -v bitwuzla >/dev/null 2>&1 || { echo "formal: missing tool: bitwuzla"; exit 1; }
 if ! yosys -p "help read_slang" >/dev/null 2>&1; then
   echo "formal: yosys has no read_slang"
   exit 1
