@@ -7,6 +7,8 @@ rd_resp kind resp
 rd_resp_cover cover resp
 rd_live kind live
 rd_live_cover cover live
+rd_lane kind lane
+rd_lane_cover cover lane
 rd_recv kind recv
 rd_recv_cover cover recv
 rd_split kind split
@@ -17,6 +19,7 @@ kind: mode prove
 order: depth 4
 resp: depth 2
 live: depth 4
+lane: depth 4
 recv: depth 4
 split: depth 4
 cover: mode cover
@@ -42,6 +45,9 @@ split: prep -top clb_proof_rd_split
 live: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RESP -D CLB_PROOF_RD_LIVE -f rtl/clb.f clb_proof_rd_resp.sv --top clb_proof_rd_resp
 live: prep -top clb_proof_rd_resp
 live: delete t:$check n:*rline_stable_a n:*r_stable_a %u %i
+lane: read_slang -U SYNTHESIS -D CLB_PROOF_RD_RESP -D CLB_PROOF_RD_LANE -f rtl/clb.f clb_proof_rd_resp.sv --top clb_proof_rd_resp
+lane: prep -top clb_proof_rd_resp
+lane: delete t:$check n:*r_stable_a %i
 flatten
 setundef -undriven -anyseq
 order: delete t:$check n:*req_stable_a n:*resend_retried_a %u %i

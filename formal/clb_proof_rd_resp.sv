@@ -98,9 +98,14 @@ module clb_proof_rd_resp
   logic [NUM_RD-1:0][BEATS_W-1:0]    beats_r;
   logic [NUM_RD-1:0][ID_W-1:0]       id_r;
   logic [NUM_RD-1:0]                 last_r;
+  logic [NUM_RD-1:0][LINE_OFS_W-1:0] offset_r;
+  logic [NUM_RD-1:0][SIZE_W-1:0]     size_r;
+  logic [NUM_RD-1:0][BURST_W-1:0]    burst_r;
+  logic [NUM_RD-1:0][LEN_W-1:0]      len_r;
   logic                              wait_r;
   logic [RD_IDX_W-1:0]               wait_idx_r;
   logic                              wait_err_r;
+  logic [LINE_W-1:0]                 wait_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,8 +123,13 @@ module clb_proof_rd_resp
     end
     wait_idx_r <= i_rline_idx;
     wait_err_r <= i_rline_err;
+    wait_data_r <= i_rline_data;
     if (i_alloc_rd) begin
       beats_r[i_alloc_rd_idx] <= i_alloc_desc.beats;
+      offset_r[i_alloc_rd_idx] <= i_alloc_desc.offset;
+      size_r[i_alloc_rd_idx]   <= i_alloc_desc.size;
+      burst_r[i_alloc_rd_idx]  <= i_alloc_desc.burst;
+      len_r[i_alloc_rd_idx]    <= i_alloc_desc.len;
       id_r[i_alloc_rd_idx]    <= i_alloc_desc.id;
       last_r[i_alloc_rd_idx]  <= i_alloc_desc.last;
     end
@@ -230,6 +240,45 @@ module clb_proof_rd_resp
   assign potential = (AGE_W + 2)'(age_r) + 2 * ((AGE_W + 2)'(ahead_r) + (AGE_W + 2)'(watch_beats_r) - (AGE_W + 2)'(sent_r))
                    + (AGE_W + 2)'(!u_dut.rvalid_r) - (AGE_W + 2)'(u_dut.rvalid_r && rready_low_r);
 
+`ifdef CLB_PROOF_RD_LANE
+  // Address of the next beat inside a line, by the AXI burst rules
+  function automatic logic [LINE_OFS_W-1:0] beat_next(input logic [LINE_OFS_W-1:0] addr, input logic [SIZE_W-1:0] size,
+                                                       input logic [BURST_W-1:0] burst, input logic [LEN_W-1:0] len);
+    logic [LINE_OFS_W:0] step;
+    logic [LINE_OFS_W:0] aligned;
+    logic [LINE_OFS_W:0] window;
+    step    = (LINE_OFS_W + 1)'(1) << size;
+    aligned = {1'b0, addr} & ~(step - 1'b1);
+    window  = (LINE_OFS_W + 1)'((32'(len) + 1) << size);
+    if (burst == BURST_FIXED) return addr;
+    if ((burst == BURST_WRAP) && (32'(len) + 1 < (LINE_BYTES >> size)))
+      return LINE_OFS_W'((aligned & ~(window - 1'b1)) | ((aligned + step) & (window - 1'b1)));
+    return LINE_OFS_W'(aligned + step);
+  endfunction
+
+  // Data of the watched line and the address of its next beat on R
+  logic [LINE_W-1:0]     watch_data_r;
+  logic [LINE_OFS_W-1:0] watch_addr_r;
+  logic [SIZE_W-1:0]     watch_size_r;
+  logic [BURST_W-1:0]    watch_burst_r;
+  logic [LEN_W-1:0]      watch_len_r;
+  logic [DATA_W-1:0]     watch_lane;
+
+  assign watch_lane = watch_data_r[watch_addr_r[LINE_OFS_W-1:$clog2(DATA_W/8)]*DATA_W+:DATA_W];
+
+  always_ff @(posedge i_clk) begin
+    if (rline_fire && i_pick && !watch_used_r) begin
+      watch_data_r  <= i_rline_data;
+      watch_addr_r  <= offset_r[i_rline_idx];
+      watch_size_r  <= size_r[i_rline_idx];
+      watch_burst_r <= burst_r[i_rline_idx];
+      watch_len_r   <= len_r[i_rline_idx];
+    end else if (watch_beat) begin
+      watch_addr_r <= beat_next(watch_addr_r, watch_size_r, watch_burst_r, watch_len_r);
+    end
+  end
+`endif
+
   // Neighbour behaviour
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -247,6 +296,20 @@ module clb_proof_rd_resp
       // Each allocated line is offered once and held until taken
       if (i_rline_valid) assume (live_r[i_rline_idx] && !taken_r[i_rline_idx]);
       if (wait_r) assume (i_rline_valid && (i_rline_idx == wait_idx_r) && (i_rline_err == wait_err_r));
+`ifdef CLB_PROOF_RD_LANE
+      if (wait_r) assume (i_rline_data == wait_data_r);
+
+      // Lines of legal bursts at the port width
+      if (i_alloc_rd) begin
+        assume (i_alloc_desc.size <= SIZE_W'($clog2(DATA_W / 8)));
+        assume (i_alloc_desc.burst != 2'd3);
+        if (i_alloc_desc.burst == BURST_WRAP) begin
+          assume ((i_alloc_desc.len == 8'd1) || (i_alloc_desc.len == 8'd3) || (i_alloc_desc.len == 8'd7)
+                  || (i_alloc_desc.len == 8'd15));
+          assume ((i_alloc_desc.offset & ((LINE_OFS_W'(1) << i_alloc_desc.size) - 1'b1)) == '0);
+        end
+      end
+`endif
     end
   end
 
@@ -331,6 +394,49 @@ module clb_proof_rd_resp
           assert (u_dut.rend_r == ((entry_watched == '0)));
         end
       end
+`ifdef CLB_PROOF_RD_LANE
+      // Each beat carries the lane of its line that its address selects, or zero on an error
+      if (watch_beat) assert (o_rdata == (watch_err_r ? '0 : watch_lane));
+      if (watch_r) begin
+        for (int k = 0; k < 2; k++) begin
+          if (entry_watched[k]) assert (entry[k].data == watch_data_r);
+        end
+        assert (watch_size_r == size_r[watch_idx_r]);
+        assert (watch_burst_r == burst_r[watch_idx_r]);
+        assert (watch_len_r == len_r[watch_idx_r]);
+        if (u_dut.rvalid_r && (u_dut.ridx_r == watch_idx_r) && (ahead_r == '0)) begin
+          assert (u_dut.rdata_r == (watch_err_r ? '0 : watch_lane));
+          if (!u_dut.rend_r) assert (u_dut.beat_addr_r == beat_next(watch_addr_r, watch_size_r, watch_burst_r, watch_len_r));
+        end else if (entry_watched[0] && u_dut.started_r) begin
+          assert (u_dut.beat_addr_r == watch_addr_r);
+        end else if (entry_watched != '0) begin
+          assert (watch_addr_r == offset_r[watch_idx_r]);
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (entry_valid[k]) begin
+          assert (entry[k].offset == offset_r[entry[k].idx]);
+          assert (entry[k].size == size_r[entry[k].idx]);
+          assert (entry[k].burst == burst_r[entry[k].idx]);
+          assert (entry[k].wrap_len == len_r[entry[k].idx][WRAP_LEN_W-1:0]);
+        end
+      end
+      for (int t = 0; t < NUM_RD; t++) begin
+        if (live_r[t]) begin
+          assert (u_dut.info_r[t].offset == offset_r[t]);
+          assert (u_dut.info_r[t].size == size_r[t]);
+          assert (u_dut.info_r[t].burst == burst_r[t]);
+          assert (u_dut.info_r[t].wrap_len == len_r[t][WRAP_LEN_W-1:0]);
+          assert ((size_r[t] <= SIZE_W'($clog2(DATA_W / 8))) && (burst_r[t] != 2'd3));
+          if (burst_r[t] == BURST_WRAP) begin
+            assert ((len_r[t] == 8'd1) || (len_r[t] == 8'd3) || (len_r[t] == 8'd7) || (len_r[t] == 8'd15));
+            assert ((offset_r[t] & ((LINE_OFS_W'(1) << size_r[t]) - 1'b1)) == '0);
+          end
+        end
+      end
+      cover (watch_beat && watch_final && !watch_err_r && (watch_burst_r == BURST_WRAP) && (watch_beats_r > 2));
+`endif
+
 `ifdef CLB_PROOF_RD_LIVE
       // A line that arrives is sent within two cycles for each beat up to its last, plus one
       if (watch_r) begin
