@@ -125,6 +125,19 @@ simulation of `make test` and `make coverage`.
 
 The whole list took 7 min 35 s with four tasks at a time on an 8-core machine, and 13 min 25 s with two tasks on a loaded one.
 
+The read path and the checker are also proved for unbounded time, on the units that own each
+property (k-induction with SymbiYosys, depth 4 or less, each with a witness). The behaviour of a unit's
+neighbours is assumed at its ports and proved on the unit that produces it, except for the assumptions
+that [formal/README.rst](formal/README.rst) lists as open.
+
+| Property | Units | Mode | Result | Target of make |
+|---|---|---|---|---|
+| Each ID's read lines return in allocation order, and each R beat carries the lane its address selects | `clb_rd_trk`, `clb_rd_receive`, `clb_axi_resp` | unbounded | pass | `make formal` |
+| Reads: at most one response per line and none without one, RLAST only on the final beat of a burst's final line | `clb_split`, `clb_rd_trk`, `clb_rd_receive`, `clb_axi_resp` | unbounded | pass | `make formal` |
+| A line that reaches the R sequencer leaves within two cycles a beat, with RREADY never low two cycles in a row | `clb_axi_resp` | unbounded | pass | `make formal` |
+| Every request carries the fields of its allocated line and leaves on TXREQ unchanged | `clb_rd_trk`, `clb_wr_trk`, `clb_link` | unbounded | pass | `make formal` |
+| Each line is judged by the table in force when it entered the check, with APB writes free | `clb_check` | unbounded | pass | `make formal` |
+
 ### Layout, equivalence and gate level
 
 The full-size design is synthesized and timed by `make synth`. It has about 200,000 cells, so
@@ -170,8 +183,11 @@ pending reads are not in it.
   after which a file is usually split, though about a third of each is declarations and assertions.
 - No test reaches a saturated fault count (65,536 failing lines), two read Retries in one cycle, or a
   pending read whose check falls due while a commit stops reads, so that RTL is not covered.
-- `make formal` gives bounded results only, and no unbounded proof finished (abc pdr and k-induction
-  were tried on the tag check). The read order check is not in `make formal`: its witness lies at step
-  22, and no depth past step 19 finished in 25 minutes. The check that every accepted burst gets its
-  response within a bound is not written. Both properties are checked in every simulation by the SVA
-  checker. The formal run takes about 13 minutes on two cores, over the 10 minutes it aims at.
+- The whole-bridge checks of `make formal` are bounded, and no unbounded proof of them finished (abc
+  pdr and k-induction were tried on the tag check). The whole-bridge read order check is not in
+  `make formal`: its witness lies at step 22, and no depth past step 19 finished in 25 minutes. Read
+  order is proved instead on the read units, but the AR queue and allocation mux and the data path
+  from RXDAT through the ROB banks are outside those proofs. The check that every accepted burst gets
+  its response within a bound is proved for the R sequencer only. Both properties are checked in every
+  simulation by the SVA checker. The formal run took 12 min 58 s on two cores with the unit proofs,
+  over the 10 minutes it aims at.
