@@ -4,9 +4,7 @@ Test plan
 The bridge is verified at the top level by one testbench (``dv/tb``): an AXI master, an APB master,
 a home node model with variable latency, retries, credit grants, line holding and memory, and a
 transaction-level reference model that predicts every AXI response and the final memory image.
-Every test is listed with its build and seed in ``dv/tests/cases/`` and passes in both builds, except
-``cov_fault_count_saturate``. That test takes over two minutes, so you run it by hand with
-``tools/sim_run.sh`` (see Results).
+Every test is listed with its build and seed in ``dv/tests/cases/`` and passes in both builds.
 
 The same tests run twice. ``make test`` runs them in the simulator. ``make coverage`` builds the
 same testbench with Verilator, runs every listed test with its seed, merges the line and branch
@@ -26,7 +24,7 @@ Cover points        every one hit in the builds named in the table below
 The figures are those that ``verilator_coverage`` writes to its lcov file for the ``rtl/`` files
 (``DA`` records for lines, ``BRDA`` records for branches). The testbench is not counted. Code that
 no listed test can reach may be switched off in ``dv/coverage/clb_cov.vlt`` with its reason on the
-lines above, and is then listed under Results.
+lines above, and is then listed under Results. No code is switched off.
 
 Tests that need a feature Verilator lacks are named, with the reason, in
 ``dv/coverage/skip.txt``. They still run under ``make test``.
@@ -136,8 +134,9 @@ Results
 -------
 
 Measured by ``make coverage`` on both builds, all listed tests merged per build, before the read and
-write trackers were split into their present units and before ``cov_read_retry_same_cycle`` and
-``test_pend_check_held_by_commit`` were added. ``make coverage`` has not been run on both builds since.
+write trackers were split into their present units and before ``cov_read_retry_same_cycle``,
+``test_pend_check_held_by_commit`` and ``cov_fault_count_saturate`` were added. ``make coverage`` has
+not been run on both builds since.
 
 ============== ===================== ===================== ============
 Build          Lines                 Branches              Cover points
@@ -145,11 +144,6 @@ Build          Lines                 Branches              Cover points
 Large          1487 of 1494 (99.5%)  906 of 926 (97.8%)    41 of 41
 Small          1487 of 1494 (99.5%)  904 of 926 (97.6%)    41 of 41
 ============== ===================== ===================== ============
-
-One ``if`` is excluded in ``dv/coverage/clb_cov.vlt``: the saturation of FAULT_STATUS.COUNT in
-``clb_check_regs``. Holding the count at 0xFFFF takes 65,537 failing lines, and
-``cov_fault_count_saturate`` reaches it in 66,000 cycles, which took 137 s in the simulator. It is run
-by hand, and it passes in the large build.
 
 In that measurement these points were not hit in either build:
 
@@ -162,6 +156,10 @@ In that measurement these points were not hit in either build:
   so the check is held. ``test_pend_check_held_by_commit`` now sweeps the start of a commit over the
   end of the split that the pending reads wait for, and fails unless an internal probe sees a held
   check.
+- ``clb_check_regs``: FAULT_STATUS.COUNT holding at 0xFFFF, which takes 65,537 failing lines.
+  ``cov_fault_count_saturate`` now sends 65,920 failing lines in 66,000 cycles (FIXED bursts of
+  one-byte beats, reads and writes side by side). It took 43 s in the small build and 57 s in the
+  large one in the simulator on a loaded machine, and 126 s to 137 s while a layout ran beside it.
 - ``clb_fifo``: the taken branch of the pointer wrap in ``ptr_inc``. The pointers do wrap, because
   the function body runs more often than its else branch, but Verilator does not count an ``if``
   whose branch returns from the function early.
@@ -207,7 +205,7 @@ Other features
    * - Check of a pending read held while a commit stops reads
      - ``test_pend_check_held_by_commit``
    * - FAULT_STATUS.COUNT holding at 0xFFFF
-     - ``cov_fault_count_saturate`` (by hand)
+     - ``cov_fault_count_saturate``
    * - Unexpected link responses and LINK_ERR
      - ``test_link_err``
    * - Registers, reset values and the C header

@@ -163,9 +163,6 @@ pending reads are not in it.
 - The reduced layout has 55,744 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
-- A saturated fault count (65,537 failing lines) is reached only by `cov_fault_count_saturate`, which
-  takes over two minutes and is therefore not listed. Its `if` is excluded from coverage in
-  `dv/coverage/clb_cov.vlt`.
 - `make formal` gives bounded results only, and no unbounded proof finished (abc pdr and k-induction
   were tried on the tag check). The read order check is not in `make formal`: its witness lies at step
   22, and no depth past step 19 finished in 25 minutes. The check that every accepted burst gets its
