@@ -374,11 +374,13 @@ module clb_mmu_req
     end
   end
 
-  // Send a new burst's lookup first, and re-lookups after an invalidation in free cycles
+  // Send a new burst's lookup first, and re-lookups after an invalidation in cycles without one.
+  // The lookup fields load from the port on any acceptance, which keeps the context decode off
+  // their enables.
   assign lookup_new   = accept && in_translate;
   assign relook_sel   = oldest(relook_vec, older);
   assign relook_idx   = encode(relook_sel);
-  assign lookup_again = !lookup_new && (|relook_vec);
+  assign lookup_again = !accept && (|relook_vec);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -392,7 +394,7 @@ module clb_mmu_req
     end else begin
       lookup_valid_r <= lookup_new || lookup_again;
       lookup_sel_r   <= lookup_new ? alloc_vec : (lookup_again ? relook_sel : '0);
-      if (lookup_new) begin
+      if (accept) begin
         lookup_ctx_r  <= in_ctx;
         lookup_vpn_r  <= i_aaddr[VA_W-1:PAGE_OFS_W];
         lookup_prot_r <= in_burst.prot;
