@@ -167,6 +167,7 @@ module clb_mmu_req
   syndrome_t                     in_syndrome;
   burst_t                        in_burst;
   logic [NUM_Q-1:0]              free_vec;
+  logic [NUM_Q-1:0]              alloc_slot;
   logic [NUM_Q-1:0]              alloc_vec;
   logic [NUM_Q-1:0]              same_id;
 
@@ -343,7 +344,8 @@ module clb_mmu_req
 
   // Take the lowest free entry, and note the older entries of the same ID
   assign free_vec  = ~valid_r;
-  assign alloc_vec = accept ? (free_vec & (~free_vec + 1'b1)) : '0;
+  assign alloc_slot = free_vec & (~free_vec + 1'b1);
+  assign alloc_vec  = accept ? alloc_slot : '0;
 
   always_comb begin
     for (int j = 0; j < NUM_Q; j++) begin
@@ -667,13 +669,10 @@ module clb_mmu_req
         translated_nxt[i] = 1'b0;
         reported_nxt[i]   = 1'b0;
         aw_clear_nxt[i]   = (i_aw_acc_cnt == i_aw_out_cnt);
-        syndrome_nxt[i]   = in_syndrome;
         if (in_syndrome.fault != FAULT_NONE) begin
           state_nxt[i] = ST_FAULT;
-          xaddr_nxt[i] = '0;
         end else begin
           state_nxt[i] = in_translate ? ST_LOOKUP : ST_READY;
-          xaddr_nxt[i] = i_aaddr[PA_W-1:0];
         end
       end else begin
         case (state_r[i])
@@ -752,6 +751,13 @@ module clb_mmu_req
           end
         endcase
       end
+
+      // The free entry next in line takes the port's fields every cycle, so that the upstream
+      // valid only gates its control bits and not the wide payload enables
+      if (alloc_slot[i]) begin
+        syndrome_nxt[i] = in_syndrome;
+        xaddr_nxt[i]    = (in_syndrome.fault != FAULT_NONE) ? '0 : i_aaddr[PA_W-1:0];
+      end
     end
   end
 
@@ -792,7 +798,7 @@ module clb_mmu_req
         state_r[i]    <= state_nxt[i];
         slot_r[i]     <= slot_nxt[i];
         syndrome_r[i] <= syndrome_nxt[i];
-        if (alloc_vec[i]) begin
+        if (alloc_slot[i]) begin
           gen_r[i]         <= i_gen;
           pf_en_r[i]       <= in_pf_en && i_enable;
           aw_snapshot_r[i] <= i_aw_acc_cnt;
@@ -804,7 +810,7 @@ module clb_mmu_req
   // Entry payload, written on entry and on each translation step
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_Q; i++) begin
-      if (alloc_vec[i]) begin
+      if (alloc_slot[i]) begin
         burst_r[i] <= in_burst;
         ctx_r[i]   <= in_ctx;
       end
