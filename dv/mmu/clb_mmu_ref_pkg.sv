@@ -609,6 +609,7 @@ package clb_mmu_ref_pkg;
     u64_t        next_pa;
     u64_t        tbl_ipa_base;
     int          tbl_block;
+    int          owner[u64_t];
 
     // Stage-1 tables of nested contexts sit at a fixed IPA offset from their PA, in 2 MB stage-2 blocks
     function new(clb_mmu_mem m, clb_mmu_ref r);
@@ -619,12 +620,14 @@ package clb_mmu_ref_pkg;
       tbl_block = 1;
     endfunction
 
-    function automatic u64_t alloc_pa(u64_t bytes);
+    // Table pages and the context that owns each
+    function automatic u64_t alloc_pa(u64_t bytes, int ctx = -1);
       u64_t a;
       if (bytes < 4096) bytes = 4096;
       a = (next_pa + bytes - 1) & ~(bytes - 1);
       next_pa = a + bytes;
       for (u64_t o = 0; o < bytes; o += 8) mem.poke(a + o, 0);
+      for (u64_t o = 0; o < bytes; o += 4096) owner[(a + o) >> 12] = ctx;
       return a;
     endfunction
 
@@ -661,7 +664,7 @@ package clb_mmu_ref_pkg;
       tables[ctx].s2_en = 1;
       tables[ctx].vt0sz = vt0sz;
       tables[ctx].sl0 = sl0;
-      tables[ctx].vttbr = 40'(alloc_pa(u64_t'(8) << width));
+      tables[ctx].vttbr = 40'(alloc_pa(u64_t'(8) << width, ctx));
       return tables[ctx].vttbr;
     endfunction
 
@@ -687,7 +690,7 @@ package clb_mmu_ref_pkg;
         desc = mem.peek(daddr);
         if (!(desc[0] && desc[1])) begin
           if (!make) return 0;
-          desc = table_desc(alloc_pa(4096));
+          desc = table_desc(alloc_pa(4096, ctx));
           mem.poke(daddr, desc);
         end
         base = desc & 64'h0000_00FF_FFFF_F000;
@@ -721,7 +724,7 @@ package clb_mmu_ref_pkg;
     function automatic u64_t alloc_s1_table(int ctx);
       u64_t pa;
       u64_t ipa;
-      pa = alloc_pa(4096);
+      pa = alloc_pa(4096, ctx);
       if (!tables[ctx].s2_en) return pa;
       ipa = pa - TABLE_PA + tbl_ipa_base;
       if (tbl_block) begin

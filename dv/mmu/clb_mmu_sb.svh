@@ -334,6 +334,15 @@
         rd_open[t.id].push_back(t);
       end
 
+      // Walk reads carry the NS bit of the context that owns the table page
+      if (w_arvalid && w_arready && pt.owner.exists(u64_t'(w_araddr) >> 12)) begin
+        int c;
+        c = pt.owner[u64_t'(w_araddr) >> 12];
+        if (c >= 0 && w_arprot[1] != model.cfg.ctx[c].ns)
+          tb_error($sformatf("walk read %010h with ARPROT %03b, table of context %0d with NS %0b", w_araddr, w_arprot, c,
+                             model.cfg.ctx[c].ns));
+      end
+
       // Downstream requests and data
       if (d_awvalid && d_awready)
         sb_down_req(1, int'(d_awid), d_awaddr, int'(d_awlen), int'(d_awsize), int'(d_awburst), d_awprot,
