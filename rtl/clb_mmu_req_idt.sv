@@ -108,8 +108,13 @@ module clb_mmu_req_idt #(
     return pick;
   endfunction
 
-  // Queue entries against the table, kept in flops so that no ID compare sits before the issue
-  assign entry_hit = hit_r;
+  // Queue entries against the table, kept in flops so that no ID compare sits before the issue. A
+  // freed entry's column is left as it was and masked here, which keeps the frees off its update.
+  always_comb begin
+    for (int q = 0; q < NUM_Q; q++) begin
+      entry_hit[q] = hit_r[q] & valid_r;
+    end
+  end
 
   // Match the done ID
   always_comb begin
@@ -155,7 +160,7 @@ module clb_mmu_req_idt #(
     for (int q = 0; q < NUM_Q; q++) begin
       for (int k = 0; k < NUM_IDT; k++) begin
         for (int g = 0; g < NUM_GEN; g++) begin
-          target[g][k][q] = (o_idle[q] ? free_hi[k] : hit_r[q][k]) && (i_entry_gen[q] == 1'(g));
+          target[g][k][q] = (o_idle[q] ? free_hi[k] : entry_hit[q][k]) && (i_entry_gen[q] == 1'(g));
         end
       end
     end
@@ -250,13 +255,13 @@ module clb_mmu_req_idt #(
     for (int q = 0; q < NUM_Q; q++) begin
       for (int k = 0; k < NUM_IDT; k++) begin
         if (i_alloc[q]) begin
-          hit_nxt[q][k] = valid_nxt[k] && alloc_hit[k];
+          hit_nxt[q][k] = alloc_hit[k];
         end else if (issue_alloc[k]) begin
           hit_nxt[q][k] = issue_match[q];
         end else if (err_alloc[k]) begin
           hit_nxt[q][k] = err_match[q];
         end else begin
-          hit_nxt[q][k] = valid_nxt[k] && hit_r[q][k];
+          hit_nxt[q][k] = hit_r[q][k];
         end
       end
     end
@@ -332,7 +337,7 @@ module clb_mmu_req_idt #(
     hits_exact = 1'b1;
     for (int q = 0; q < NUM_Q; q++) begin
       for (int k = 0; k < NUM_IDT; k++) begin
-        if (i_entry_valid[q] && (hit_r[q][k] != (valid_r[k] && (id_r[k] == i_entry_id[q])))) begin
+        if (i_entry_valid[q] && (entry_hit[q][k] != (valid_r[k] && (id_r[k] == i_entry_id[q])))) begin
           hits_exact = 1'b0;
         end
       end
