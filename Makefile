@@ -42,7 +42,7 @@ test: test-unit
 	@mkdir -p $(BUILD_DIR)/test
 	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) SIM_MMU_RUN=$(SIM_MMU_RUN) dv/run_regress.sh
 
-# Run the write tracker's own testbench in both builds
+# Run the write tracker's and the walker's own testbenches in both builds
 test-unit:
 	@mkdir -p $(BUILD_DIR)/test
 	@echo "unit: clb_wr_trk, large build"
@@ -51,6 +51,12 @@ test-unit:
 	@echo "unit: clb_wr_trk, small build"
 	$(SIM_UNIT) $(BUILD_DIR)/test/clb_wr_trk_small.log dv/unit/clb_wr_trk_tb.f clb_wr_trk_tb 2 -DCLB_SMALL
 	grep -q "^PASS clb_wr_trk_tb" $(BUILD_DIR)/test/clb_wr_trk_small.log
+	@echo "unit: clb_mmu_ptw, large build"
+	$(SIM_UNIT) $(BUILD_DIR)/test/clb_mmu_ptw_large.log dv/unit/clb_mmu_ptw_tb.f clb_mmu_ptw_tb 1
+	grep -q "^PASS clb_mmu_ptw_tb" $(BUILD_DIR)/test/clb_mmu_ptw_large.log
+	@echo "unit: clb_mmu_ptw, small build"
+	$(SIM_UNIT) $(BUILD_DIR)/test/clb_mmu_ptw_small.log dv/unit/clb_mmu_ptw_tb.f clb_mmu_ptw_tb 2 -DCLB_SMALL
+	grep -q "^PASS clb_mmu_ptw_tb" $(BUILD_DIR)/test/clb_mmu_ptw_small.log
 
 # Check the elaborated design for latches, loops and bad nets
 elab:
