@@ -25,6 +25,16 @@ if [ -z "$runs" ]; then
   echo "coverage: no tests listed"
   exit 1
 fi
+
+# Run each test once per build, on its first listed seed, and leave the performance tests out,
+# so that CI fits on two cores. The further seeds and the performance runs repeat the traffic
+# of the random tests at length, and the simulator still runs all of them. COVERAGE_ALL=1 runs
+# every listed entry.
+if [ "${COVERAGE_ALL:-0}" != "1" ]; then
+  listed=$(printf '%s\n' "$runs" | wc -l)
+  runs=$(printf '%s\n' "$runs" | awk '$1 !~ /^perf_/ && !seen[$1 " " $2]++')
+  echo "coverage: $(printf '%s\n' "$runs" | wc -l) of $listed listed runs (first seed of each test and build, no perf_ tests)"
+fi
 skips=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/coverage/skip.txt)
 
 # Build one configuration with coverage of the RTL. The X options only take effect with
