@@ -157,7 +157,7 @@ module clb_proof_chk_wr_tag
           end
         end
       end
-      if (u_dut.req_held_r) assert (seen_r[u_dut.req_held_idx_r]);
+      if (u_dut.u_req.req_held_r) assert (seen_r[u_dut.u_req.req_held_idx_r]);
       for (int t = 0; t < NUM_WR; t++) begin
         if (seen_r[t]) begin
           assert (u_dut.tag_r[t] == tag_m[t]);

@@ -1,6 +1,6 @@
 [tasks]
-rd_order kind order order_only
-rd_order_cover cover order order_only
+rd_order kind list
+rd_order_cover cover list
 rd_tag kind order tag
 rd_tag_cover cover order tag
 rd_resp kind resp
@@ -17,6 +17,7 @@ rd_split_cover cover split
 [options]
 kind: mode prove
 order: depth 4
+list: depth 4
 resp: depth 2
 live: depth 4
 lane: depth 4
@@ -31,7 +32,8 @@ kind: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-order_only: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
+list: read_slang -U SYNTHESIS -f rtl/clb.f clb_proof_rd_order.sv --top clb_proof_rd_order
+list: prep -top clb_proof_rd_order
 tag: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -D CLB_PROOF_RD_TAG -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
 order: prep -top clb_proof_rd_trk
 order: cutpoint w:u_dut.retry_vec w:u_dut.resend_pending w:u_dut.resend_idx w:u_dut.rx_done_vec w:u_dut.written_vec w:u_dut.written_err w:u_dut.ret_space
@@ -67,6 +69,7 @@ opt_clean
 rtl ../build/formal/unit_rtl
 rtl/clb.f ../rtl/clb.f
 clb_proof_rd_trk.sv
+clb_proof_rd_order.sv
 clb_proof_rd_resp.sv
 clb_proof_rd_recv.sv
 clb_proof_rd_split.sv

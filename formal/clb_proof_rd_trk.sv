@@ -126,12 +126,12 @@ module clb_proof_rd_trk
     else assume (i_rst_n);
   end
 
-  // Return pick inside the tracker
+  // Return pick of the order lists
   logic                pick;
   logic [RD_IDX_W-1:0] pick_idx;
 
-  assign pick       = u_dut.ret_any;
-  assign pick_idx   = u_dut.ret_idx;
+  assign pick       = u_dut.u_order.o_ret_valid;
+  assign pick_idx   = u_dut.u_order.o_ret_idx;
 
   // Lines as the neighbours see them
   logic [NUM_RD-1:0] live_r;
@@ -279,13 +279,20 @@ module clb_proof_rd_trk
       if (pick) assert (live_r[pick_idx] && !out_r[pick_idx]);
       if (ret_watched) assert (seq_r[pick_idx] == ret_cnt_r);
 
+      // Tracker behaviour that the order list proof assumes at its ports
+      assert (u_dut.u_order.i_busy == live_r);
+      if (u_dut.u_order.i_alloc_valid) assert (!live_r[u_dut.u_order.i_alloc_idx]);
+      assert ((u_dut.u_order.i_free_vec & (u_dut.u_order.i_free_vec - 1'b1)) == '0);
+      assert ((u_dut.u_order.i_free_vec & ~out_r) == '0);
+
       // Invariants that make the order check inductive
       assert (live_r == u_dut.busy_r);
       assert (out_r == u_dut.picked_r);
+      assert (out_r == u_dut.u_order.picked_r);
       assert ((watched_r & ~live_r) == '0);
       assert ((need_chk_r & ~(u_dut.busy_r & ~u_dut.chk_r)) == '0);
-      assert ((u_dut.pend_r | u_dut.chk_due_r | u_dut.hold_r) == '0);
-      assert (!u_dut.pend_chk_valid_r);
+      assert ((u_dut.u_pend.pend_r | u_dut.u_pend.chk_due_r | u_dut.hold_r) == '0);
+      assert (!u_dut.u_pend.pend_chk_valid_r);
       assert ((u_dut.pass_r & ~u_dut.chk_r) == '0);
       assert ((u_dut.sent_r & ~(u_dut.busy_r & u_dut.pass_r)) == '0);
       assert ((u_dut.retried_r & ~u_dut.sent_r) == '0);
@@ -301,25 +308,25 @@ module clb_proof_rd_trk
       assert (queued_count == list_len);
       assert (32'(list_len) <= NUM_RD);
       for (int t = 0; t < NUM_RD; t++) begin
-        if (live_r[t]) assert (watched_r[t] == (u_dut.id_r[t] == i_watch_id));
+        if (live_r[t]) assert (watched_r[t] == (u_dut.u_order.id_r[t] == i_watch_id));
         if (queued[t]) begin
           assert ((seq_r[t] - ret_cnt_r) < list_len);
-          assert (u_dut.head_r[t] == (seq_r[t] == ret_cnt_r));
-          assert (u_dut.tail_r[t] == (seq_r[t] == alloc_cnt_r - 1'b1));
-          if (!u_dut.tail_r[t]) begin
-            assert (queued[u_dut.next_r[t]]);
-            assert (seq_r[u_dut.next_r[t]] == seq_r[t] + 1'b1);
+          assert (u_dut.u_order.head_r[t] == (seq_r[t] == ret_cnt_r));
+          assert (u_dut.u_order.tail_r[t] == (seq_r[t] == alloc_cnt_r - 1'b1));
+          if (!u_dut.u_order.tail_r[t]) begin
+            assert (queued[u_dut.u_order.next_r[t]]);
+            assert (seq_r[u_dut.u_order.next_r[t]] == seq_r[t] + 1'b1);
           end
         end
-        if (live_r[t] && !out_r[t] && !u_dut.tail_r[t]) begin
-          assert (live_r[u_dut.next_r[t]] && !out_r[u_dut.next_r[t]] && !u_dut.head_r[u_dut.next_r[t]]);
-          assert (u_dut.id_r[u_dut.next_r[t]] == u_dut.id_r[t]);
+        if (live_r[t] && !out_r[t] && !u_dut.u_order.tail_r[t]) begin
+          assert (live_r[u_dut.u_order.next_r[t]] && !out_r[u_dut.u_order.next_r[t]] && !u_dut.u_order.head_r[u_dut.u_order.next_r[t]]);
+          assert (u_dut.u_order.id_r[u_dut.u_order.next_r[t]] == u_dut.u_order.id_r[t]);
         end
         for (int u = 0; u < NUM_RD; u++) begin
-          if ((t != u) && live_r[t] && !out_r[t] && !u_dut.tail_r[t] && live_r[u] && !out_r[u] && !u_dut.tail_r[u])
-            assert (u_dut.next_r[t] != u_dut.next_r[u]);
+          if ((t != u) && live_r[t] && !out_r[t] && !u_dut.u_order.tail_r[t] && live_r[u] && !out_r[u] && !u_dut.u_order.tail_r[u])
+            assert (u_dut.u_order.next_r[t] != u_dut.u_order.next_r[u]);
           if ((t != u) && queued[t] && queued[u]) assert (seq_r[t] != seq_r[u]);
-          if ((t != u) && u_dut.tail_r[t] && u_dut.tail_r[u]) assert (u_dut.id_r[t] != u_dut.id_r[u]);
+          if ((t != u) && u_dut.u_order.tail_r[t] && u_dut.u_order.tail_r[u]) assert (u_dut.u_order.id_r[t] != u_dut.u_order.id_r[u]);
         end
       end
       cover (ret_watched && overtaken_r && (ret_cnt_r == SEQ_W'(1)));
