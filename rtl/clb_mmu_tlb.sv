@@ -175,7 +175,6 @@ module clb_mmu_tlb
     .i_rst_n(i_rst_n),
     .i_match(fill_match),
     .i_free(~valid_r & ~fill_busy),
-    .i_busy(fill_busy),
     .i_touch(lookup_touch),
     .i_write(fill_busy),
     .o_target(alloc_target)

@@ -9,9 +9,8 @@ module clb_mmu_tlb_alloc #(
   // Candidates for the fill in this cycle
   input  logic [NUM-1:0] i_match,
   input  logic [NUM-1:0] i_free,
-  input  logic [NUM-1:0] i_busy,
 
-  // Entries hit by lookups and the entry written by a fill in this cycle
+  // Entries hit by lookups and the entry written by the previous fill in this cycle
   input  logic [NUM-1:0] i_touch,
   input  logic [NUM-1:0] i_write,
 
@@ -23,13 +22,12 @@ module clb_mmu_tlb_alloc #(
   // A node bit of 1 sends the victim search to the right child.
   localparam int LEVELS = $clog2(NUM);
 
-  logic [NUM-1:1]  node_r;
-  logic [NUM-1:1]  node_nxt;
-  logic [NUM-1:0]  tree_victim;
-  logic [NUM-1:0]  sibling;
-  logic [NUM-1:0]  victim;
-  logic [NUM-1:0]  match_first;
-  logic [NUM-1:0]  free_first;
+  logic [NUM-1:1] node_r;
+  logic [NUM-1:1] node_nxt;
+  logic [NUM-1:1] search;
+  logic [NUM-1:0] victim;
+  logic [NUM-1:0] match_first;
+  logic [NUM-1:0] free_first;
 
   // Keep the lowest set bit of a vector
   function automatic logic [NUM-1:0] first_set(input logic [NUM-1:0] vec);
@@ -44,40 +42,8 @@ module clb_mmu_tlb_alloc #(
   assign match_first = first_set(i_match);
   assign free_first  = first_set(i_free);
 
-  // Follow the node bits from the root to one leaf
-  always_comb begin
-    for (int e = 0; e < NUM; e++) begin
-      tree_victim[e] = 1'b1;
-      for (int heap = NUM + e; heap > 1; heap = heap / 2) begin
-        if (node_r[heap/2] != heap[0]) begin
-          tree_victim[e] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Take the sibling of an entry that a pending fill is about to write
-  always_comb begin
-    for (int e = 0; e < NUM; e++) begin
-      sibling[e] = tree_victim[e^1];
-    end
-  end
-
-  assign victim = (|(tree_victim & i_busy)) ? sibling : tree_victim;
-
-  // Prefer the entry holding the same page, then an invalid entry, then the victim
-  always_comb begin
-    if (|i_match) begin
-      o_target = match_first;
-    end else if (|i_free) begin
-      o_target = free_first;
-    end else begin
-      o_target = victim;
-    end
-  end
-
-  // Point every node away from the entries used in this cycle, the written one first. The fill chosen in this
-  // cycle is ranked only when it is written, one cycle later, which keeps the choice off the tree update path.
+  // Update each node from the entries below it. A lookup hit outranks a write, so that a page in use keeps
+  // its place while fills stream through the table.
   for (genvar node = 1; node < NUM; node++) begin : g_node
     localparam int DEPTH = $clog2(node + 1) - 1;
     localparam int SPAN = NUM >> (DEPTH + 1);
@@ -88,16 +54,19 @@ module clb_mmu_tlb_alloc #(
     logic left_touch;
     logic right_touch;
 
-    assign left_write   = |i_write[FIRST+:SPAN];
-    assign right_write  = |i_write[FIRST+SPAN+:SPAN];
+    assign left_write  = |i_write[FIRST+:SPAN];
+    assign right_write = |i_write[FIRST+SPAN+:SPAN];
     assign left_touch  = |i_touch[FIRST+:SPAN];
     assign right_touch = |i_touch[FIRST+SPAN+:SPAN];
 
+    // Search away from the entry being written, which is not yet ranked
+    assign search[node] = (left_write || right_write) ? left_write : node_r[node];
+
     always_comb begin
-      if (left_write || right_write) begin
-        node_nxt[node] = left_write;
-      end else if (left_touch || right_touch) begin
+      if (left_touch || right_touch) begin
         node_nxt[node] = left_touch;
+      end else if (left_write || right_write) begin
+        node_nxt[node] = left_write;
       end else begin
         node_nxt[node] = node_r[node];
       end
@@ -112,6 +81,29 @@ module clb_mmu_tlb_alloc #(
     end
   end
 
+  // Follow the search bits from the root to one leaf
+  always_comb begin
+    for (int e = 0; e < NUM; e++) begin
+      victim[e] = 1'b1;
+      for (int heap = NUM + e; heap > 1; heap = heap / 2) begin
+        if (search[heap/2] != heap[0]) begin
+          victim[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Prefer the entry holding the same page, then an invalid entry, then the victim
+  always_comb begin
+    if (|i_match) begin
+      o_target = match_first;
+    end else if (|i_free) begin
+      o_target = free_first;
+    end else begin
+      o_target = victim;
+    end
+  end
+
   // Check the size that the tree is built for
   if (NUM < 2 || (NUM & (NUM - 1)) != 0) begin : g_size_check
     $error("pseudo-LRU tree needs a power-of-two entry count");
@@ -119,13 +111,13 @@ module clb_mmu_tlb_alloc #(
 
 `ifndef SYNTHESIS
   victim_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(tree_victim));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(victim));
   target_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(o_target));
-  busy_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_busy));
-  target_not_busy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(o_target & i_busy)));
+  write_onehot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_write));
+  target_not_written_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(o_target & i_write)));
 `endif
 
 endmodule
