@@ -115,7 +115,8 @@ T0SZ and VT0SZ use the Arm encoding: the input size is 64 - T0SZ bits. T0SZ is c
 at level 0 for VA sizes of 40 bits or more, at level 1 for 31 to 39 bits and at level 2 for 25 to 30
 bits. Stage 2 starts at the level that SL0 selects (0 for level 2, 1 for level 1, 2 for level 0). When
 the IPA size needs more index bits at the start level than a table holds, up to 16 start tables are
-concatenated, aligned to their total size. SL0 = 3, or an SL0 and VT0SZ pair that would need more than
+concatenated, aligned to their total size. When it needs fewer, only the first entries of the start
+table are used. SL0 = 3, or an SL0 and VT0SZ pair that would need more than
 16 start tables, makes every stage-2 walk of the context end with a stage-2 translation fault at
 level 0. Bits of a table base below the alignment of its start table are ignored.
 
@@ -134,7 +135,9 @@ Stage    The access is refused when
          instruction access and XN is 1
 ======== ================================================================================
 
-Stage 1 is checked first. A stage-1 refusal is a stage-1 permission fault at the level of the stage-1
+Permissions are checked only on a translation that the walk completed, so a fault found by the walk
+(for example a stage-2 fault on the final IPA) is reported ahead of a permission fault. Stage 1 is
+checked first. A stage-1 refusal is a stage-1 permission fault at the level of the stage-1
 leaf, and a stage-2 refusal is a stage-2 permission fault at the level of the stage-2 leaf, with the
 IPA recorded. Every stage-1 descriptor read of a nested walk is itself a privileged data read at
 stage 2, and its refusal is recorded as a stage-2 permission fault with the S1WALK flag.
@@ -197,9 +200,10 @@ Prefetch
 
 When a context has PF_EN set, a miss, or the first hit on a page that was prefetched, starts a walk of
 the next 4 KB page if that page is inside the context's input range, is not in the TLB and is not
-being walked, and at least one other walk slot stays free for demand walks. A prefetch fills the TLB
-like any walk. A prefetch that faults is dropped without a record, unless a demand request has joined
-it, which makes it a demand walk.
+being walked. It starts only while at least two walk slots are free, so that one stays free for
+demand walks. Until then the page waits in a queue of NUM_WALK pages, and a page that finds the queue
+full is dropped. A prefetch fills the TLB like any walk. A prefetch that faults is dropped without a
+record, unless a demand request has joined it, which makes it a demand walk.
 
 Invalidation and SYNC
 ~~~~~~~~~~~~~~~~~~~~~
@@ -308,7 +312,7 @@ Offset            Name            Access  Fields
 0x040 + 4s        STREAM s        RW      [0] VALID, [6:4] CTX
 0x080             global fault    RW      fault record, see below
                   record
-0x100 + 0x40c     CFG of          RW      [0] S1_EN, [1] S2_EN, [2] NS, [3] PF_EN, [4] IRQ_EN,
+0x100 + 0x40*c    CFG of          RW      [0] S1_EN, [1] S2_EN, [2] NS, [3] PF_EN, [4] IRQ_EN,
                   context c               [13:8] T0SZ, [21:16] VT0SZ, [25:24] SL0
 +0x04, +0x08      TTBR_LO, _HI    RW      stage-1 table base, bits 31:0 and 39:32 (an IPA when
                                           stage 2 is on)
@@ -322,7 +326,7 @@ Fault records
 ~~~~~~~~~~~~~
 
 There is one fault record per context and one global record for stream faults and for address size
-faults while ENABLE is 0.
+faults while ENABLE is 0. A stream fault records STAGE2 and LEVEL as 0.
 
 ====== ========= ==============================================================================
 Offset Name      Fields
