@@ -273,6 +273,30 @@ queue as a fault. This keeps the bridge's strong-mode rule (a read does not pass
 line) true for masters behind the MMU, at the cost of reads waiting on write misses. With it clear, a
 master that needs a read to follow a write waits for BRESP.
 
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+============================================ ================================================================
+Case                                         Outcome
+============================================ ================================================================
+Two writes to one address                    reach memory in AW order, because writes are issued in AW order
+Two reads of one ID                          their data returns in AR order, whatever their addresses
+Reads of different IDs, or reads of one      order free downstream and upstream
+address on different IDs
+A read and a write to one address            order free, unless AR_AFTER_AW is set, in which case the read is
+                                             issued after the write
+Several misses on one page and context       join one walk, and take its result in one cycle. A request that
+                                             arrives in the cycle its walk ends starts a new walk
+A miss on a page whose walk was made stale   starts a new walk, while the stale walk still serves the
+by an invalidation                           requests that were already waiting on it
+A lookup and a fill of one TLB entry         the fill is seen by lookups two cycles after it is written
+A lookup and an invalidation that removes    no lookup from the cycle after the command hits the entry
+its entry
+A hit and a fault on one page                faults are never cached, so each access to the page walks
+                                             again and reports its own fault
+Two faults to one record                     the first fills the record and the later one sets MULTI
+============================================ ================================================================
+
 Performance
 -----------
 
