@@ -289,7 +289,8 @@ Several misses on one page and context       join one walk, and take its result 
                                              arrives in the cycle its walk ends starts a new walk
 A miss on a page whose walk was made stale   starts a new walk, while the stale walk still serves the
 by an invalidation                           requests that were already waiting on it
-A lookup and a fill of one TLB entry         the fill is seen by lookups two cycles after it is written
+A lookup and a fill of one TLB entry         the fill is seen by lookups from the second cycle after the walk
+                                             hands it over
 A lookup and an invalidation that removes    no lookup from the cycle after the command hits the entry
 its entry
 A hit and a fault on one page                faults are never cached, so each access to the page walks
