@@ -69,10 +69,11 @@ elab:
 	@echo "elab: MMU small build"
 	$(MMU_ELAB_CMD) $(MMU_SMALL)
 
-# Plant each deliberate test bug in a copy of the RTL and run its test
+# Plant each deliberate test bug of both tops in a copy of the RTL and run its test
 mutants:
-	@mkdir -p $(BUILD_DIR)/mutants
+	@mkdir -p $(BUILD_DIR)/mutants $(BUILD_DIR)/mutants_mmu
 	dv/mutants/run.sh $(BUILD_DIR)/mutants
+	MUT_TABLE=dv/mutants/mmu_mutants.tsv MUT_WAIVERS=dv/mutants/mmu_waivers.tsv dv/mutants/run.sh $(BUILD_DIR)/mutants_mmu
 
 # Measure line, branch and cover point coverage of both builds in Verilator
 coverage:
