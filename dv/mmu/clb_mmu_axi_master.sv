@@ -72,6 +72,7 @@ module clb_mmu_axi_master #(
   bit w_early;
   bit hold_ar;
   bit hold_aw;
+  bit hold_w;
 
   int unsigned write_seq;
   int unsigned aw_shown;
@@ -87,6 +88,7 @@ module clb_mmu_axi_master #(
     w_early = 0;
     hold_ar = 0;
     hold_aw = 0;
+    hold_w = 0;
     write_seq = 0;
     aw_shown = 0;
     aw_accepted = 0;
@@ -181,7 +183,7 @@ module clb_mmu_axi_master #(
         void'(w_q.pop_front());
         wvalid = 1'b0;
       end
-      if (!wvalid && w_q.size() != 0 && (w_early || w_q[0].seq < aw_shown) && !roll(w_gap)) begin
+      if (!wvalid && w_q.size() != 0 && !hold_w && (w_early || w_q[0].seq < aw_shown) && !roll(w_gap)) begin
         wvalid = 1'b1;
         o_wdata <= w_q[0].data;
         o_wstrb <= w_q[0].strb;

@@ -959,6 +959,66 @@
     end
   endtask
 
+  // Invalidations while translated writes wait for their W data, in both SYNC generations
+  task automatic test_sync_after_inv_with_w_held(int rounds);
+    // An idle MMU has nothing left to wait for, so its SYNC must end within a few polls
+    localparam int SYNC_POLLS = 32;
+    u64_t base;
+    int count;
+    int ids;
+    short_latency();
+    set_ctrl(1);
+    wins.delete();
+    setup_mode(MODE_NESTED, 0, 0, 1, 0, 0);
+    base = plan_va(0, 0);
+    count = 2 * NUM_AW + 8;
+    ids = 3;
+
+    // Flip the generation once before any traffic
+    sync_wait(SYNC_POLLS);
+
+    for (int round = 0; round < rounds; round++) begin
+      int accepted;
+      int stable;
+      int seq_first;
+
+      // Warm the TLB on every page the round writes
+      for (int n = 0; n < count; n += 16) rd(n % ids, base + u64_t'(n / 16) * 64'h1000, 1);
+      wait_idle();
+
+      // Queue the bursts with every W beat held back
+      u_axi.hold_w = 1;
+      seq_first = txn_seq;
+      for (int n = 0; n < count; n++)
+        wr(n % ids, base + u64_t'(n / 16) * 64'h1000 + u64_t'(n % 16) * 64'h100, 4);
+
+      // Wait until the MMU stops taking AWs
+      accepted = -1;
+      stable = 0;
+      while (stable < 64) begin
+        @(posedge clk);
+        if (int'(u_axi.aw_accepted) == accepted) stable++;
+        else stable = 0;
+        accepted = int'(u_axi.aw_accepted);
+      end
+      progress($sformatf("round %0d, %0d of %0d AWs accepted with W held, %0d still at the master", round,
+                         txn_seq - seq_first, count, u_axi.aw_q.size()));
+
+      // Invalidate under the pile-up, then let the data go
+      if (round % 2 == 0) invalidate(INV_ALL);
+      else invalidate(INV_CTX, 0);
+      repeat (50) @(posedge clk);
+      u_axi.hold_w = 0;
+      wait_idle();
+      progress($sformatf("round %0d, %s drained", round, (round % 2 == 0) ? "ALL" : "CTX"));
+
+      // Close the generation on an idle MMU
+      sync_wait(SYNC_POLLS);
+    end
+
+    wait_idle();
+  endtask
+
   task automatic run_dir_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -986,6 +1046,7 @@
       "mmu_reset_with_partners_mid_burst": test_reset_mid_burst(3);
       "mmu_perm_fault_on_hit_reports_level": test_perm_fault_on_hit();
       "mmu_read_waits_for_older_write": test_read_after_write_order();
+      "mmu_sync_after_inv_with_w_held": test_sync_after_inv_with_w_held(2);
       default: found = 0;
     endcase
   endtask
