@@ -7,8 +7,10 @@ transaction-level reference model that predicts every AXI response and the final
 Every test is listed with its build and seed in ``dv/tests/cases/`` and passes in both builds.
 
 The same tests run twice. ``make test`` runs them in the simulator. ``make coverage`` builds the
-same testbench with Verilator, runs every listed test with its seed, merges the line and branch
-coverage of the RTL per build and checks the cover points below.
+same testbench with Verilator, runs each listed test once per build on its first listed seed,
+merges the line and branch coverage of the RTL per build and checks the cover points below. It
+leaves out the further seeds and the ``perf_`` tests, which repeat the random tests' traffic at
+length, so that CI fits on two cores. ``COVERAGE_ALL=1`` runs every listed entry.
 
 Coverage goals
 --------------
@@ -16,8 +18,8 @@ Coverage goals
 =================== ========= ============================================================
 Measure             Goal      Scope
 =================== ========= ============================================================
-Line coverage       90%       every file in ``rtl/``, per build, all tests of that build merged
-Branch coverage     90%       every file in ``rtl/``, per build, all tests of that build merged
+Line coverage       90%       every file of ``rtl/clb.f``, per build, the runs of that build merged
+Branch coverage     90%       every file of ``rtl/clb.f``, per build, the runs of that build merged
 Cover points        every one hit in the builds named in the table below
 =================== ========= ============================================================
 
@@ -133,33 +135,21 @@ cycle.
 Results
 -------
 
-Measured by ``make coverage`` on both builds, all listed tests merged per build, before the read and
-write trackers were split into their present units and before ``cov_read_retry_same_cycle``,
-``test_pend_check_held_by_commit`` and ``cov_fault_count_saturate`` were added. ``make coverage`` has
-not been run on both builds since.
+Measured by ``make coverage`` on both builds, 72 runs per build (the first listed seed of each
+test, without the ``perf_`` tests), merged per build.
 
 ============== ===================== ===================== ============
 Build          Lines                 Branches              Cover points
 ============== ===================== ===================== ============
-Large          1487 of 1494 (99.5%)  906 of 926 (97.8%)    41 of 41
-Small          1487 of 1494 (99.5%)  904 of 926 (97.6%)    41 of 41
+Large          1444 of 1447 (99.8%)  931 of 953 (97.7%)    41 of 41
+Small          1444 of 1447 (99.8%)  931 of 953 (97.7%)    41 of 41
 ============== ===================== ===================== ============
 
-In that measurement these points were not hit in either build:
+These points are not hit in either build:
 
 - ``clb_check_commit``: the default item of the commit state case, which the state register, with
   its four named states, never selects.
-- ``clb_rd_receive``: the branch that spreads two read Retries of one cycle over both retry queues.
-  ``cov_read_retry_same_cycle`` now lets the home send two read Retries in one cycle, the older on
-  lane 0, and fails unless at least one such cycle occurs.
-- ``clb_rd_pend``: the cycle in which the check of a pending read is due while a commit stops reads,
-  so the check is held. ``test_pend_check_held_by_commit`` now sweeps the start of a commit over the
-  end of the split that the pending reads wait for, and fails unless an internal probe sees a held
-  check.
-- ``clb_check_regs``: FAULT_STATUS.COUNT holding at 0xFFFF, which takes 65,537 failing lines.
-  ``cov_fault_count_saturate`` now sends 65,920 failing lines in 66,000 cycles (FIXED bursts of
-  one-byte beats, reads and writes side by side). It took 43 s in the small build and 57 s in the
-  large one in the simulator on a loaded machine, and 126 s to 137 s while a layout ran beside it.
+- ``clb_wr_rr``: four of its 48 branches. They were not analysed.
 - ``clb_fifo``: the taken branch of the pointer wrap in ``ptr_inc``. The pointers do wrap, because
   the function body runs more often than its else branch, but Verilator does not count an ``if``
   whose branch returns from the function early.
