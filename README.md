@@ -7,6 +7,10 @@ snooped or non-snooped line requests on a credit-based coherent link toward a ho
 one ordering chain become visible in the order they were issued, because their CompAcks leave in
 chain order.
 
+The repository also holds the system MMU that translates the media masters' addresses in two stages
+before they reach the bridge. It is a second top level, `clb_mmu_top`, with its own file list, and
+it can be used without the bridge (see [System MMU](#system-mmu)).
+
 ```
             AXI4 slave                                             coherent link
    AR ──►┌────────────┐ alloc ┌──────────┐ result ┌────────────┐ TXREQ ┌──────────┐──► TXREQ
@@ -22,7 +26,7 @@ chain order.
 
 ## Features
 
-This is release 1.0 of the block.
+This is release 1.0 of the bridge.
 
 | Feature | Large build | Small build |
 |---|---|---|
@@ -39,6 +43,8 @@ This is release 1.0 of the block.
   older write burst that is not yet split takes a read tracker as a pending read, so it never holds
   back later reads.
 - Retry and credit-grant handling per request class, with write credits given by allocation age.
+- CompAcks are sent ahead of failing lines, so a stream of failing writes never delays another
+  chain's CompAck.
 - APB4 register file with shadow region registers, commit, fault record and interrupt.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the design review table is in
@@ -46,16 +52,68 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the design
 [doc/test_plan.rst](doc/test_plan.rst). Software sees the registers through
 [include/clb_regs.h](include/clb_regs.h).
 
+## System MMU
+
+```
+        upstream AXI4 slave                                         downstream AXI4 master
+  AR ──►┌──────────────┐  lookup  ┌─────────────┐  fill  ┌──────────────┐
+  AW ──►│ clb_mmu_req  │◄────────►│ clb_mmu_tlb │◄───────│ clb_mmu_ptw  │──► walk AR
+        │ AR, AW queues│   walk   └─────────────┘        │ walk slots,  │◄── walk R
+        │  ID tables   │◄─────────────────────────────── ►│ prefetch     │
+        └──────┬───────┘  requests, results              └──────┬───────┘
+               │ AR, AW ──────────────────────────────────────────────────────────► m_AR, m_AW
+               │ W decisions                                     │ lookup, fill
+    W ──► clb_mmu_wdat ──────────────────────────────────► m_W  ┌─┴──────────────┐
+  B, R ◄── clb_mmu_resp ◄─────────────────────────── m_B, m_R   │ clb_mmu_wcache │
+  APB ──► clb_mmu_regs (streams, contexts, SYNC, faults) ──► o_irq └────────────────┘
+```
+
+The system MMU sits between the media masters' interconnect and the bridge. Each burst is translated
+from a 48-bit virtual address through an intermediate physical address to a 40-bit physical address
+under VMSAv8-64 tables with the 4 KB granule. Its downstream port carries the bridge's AXI4 slave
+signals, so it can drive `clb_top` directly, and its page-table walks use a read port of their own.
+
+| Feature | Large build | Small build |
+|---|---|---|
+| AXI data width | 256 bits | 128 bits |
+| TLB entries, fully associative | 64 | 32 |
+| Walk cache entries | 32 | 16 |
+| Walks in flight | 4 | 2 |
+| Translation queue entries, each channel | 16 | 8 |
+| IDs with bursts outstanding, each channel | 16 | 8 |
+| Contexts, streams | 8, 8 | 8, 8 |
+
+- Stage 1, stage 2, nested or bypass per context, with 4 KB pages and 2 MB and 1 GB blocks at each
+  stage, concatenated stage-2 start tables and every fault type (translation, address size, access
+  flag, permission, external abort on a walk read, stream).
+- Two TLB lookups a cycle, one per channel. Hits issue one burst a cycle on each channel, and a miss
+  never stops hits on other IDs. Writes leave in AW order.
+- Walks join a walk in flight to the same page, share a walk cache of stage-1 and stage-2 table
+  entries and stage-2 leaves, and prefetch the next page.
+- Invalidation by ALL, context, VA and IPA, and SYNC with a pending second SYNC.
+- Faulting bursts answer SLVERR in their place among their ID's responses, with a fault record per
+  context and a global one, and a level interrupt.
+- CTRL.AR_AFTER_AW keeps reads behind older writes, so the bridge's strong mode holds behind the MMU.
+- Secure and non-secure contexts, with the APB rules checked on the old and the new value.
+
+The MMU is specified in [doc/mmu.rst](doc/mmu.rst), and software sees its registers through
+[include/clb_mmu_regs.h](include/clb_mmu_regs.h). Its review findings are in the design review table.
+Its testbench, reference model and the checks they make are described in
+[dv/mmu/README.rst](dv/mmu/README.rst).
+
+What the MMU does not have yet: line and branch coverage, formal proofs in `make formal`, a layout
+with `make pnr`, an equivalence check and gate-level runs. Only its large build is synthesized.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| rtl/ | the design, with the file list `rtl/clb.f` |
-| dv/ | testbench, reference model, SVA checker, coverage flow, gate-level checks and test lists (`dv/tests/cases/`) |
-| formal/ | formal checks of the top level at the formal size |
+| rtl/ | the design, with the file lists `rtl/clb.f` (bridge) and `rtl/clb_mmu.f` (system MMU) |
+| dv/ | testbenches, reference models, SVA checker, coverage flow, gate-level checks, mutant tables and test lists (`dv/tests/cases/`) |
+| formal/ | formal checks of the bridge at the formal size |
 | model/ | protocol models of the write chains |
-| doc/ | specification, design review and test plan |
-| include/ | C register header |
+| doc/ | specifications, design review and test plan |
+| include/ | C register headers |
 | syn/ | synthesis constraints and layout settings |
 | tools/ | everything that names the vendor tools (see [tools/README.rst](tools/README.rst)) |
 
@@ -69,19 +127,28 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator (`-Wall`) and slang on both builds |
-| `make test` | the write tracker's own testbench and every top-level test of `dv/tests/cases/` in the simulator, in both builds, with the SVA checker of the top level bound |
-| `make elab` | checks the elaborated design for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | the same testbench and test lists in Verilator, with line and branch coverage of the RTL and the cover points of the test plan |
-| `make formal` | SymbiYosys checks of the six top-level properties and of the units' own assertions (see [formal/README.rst](formal/README.rst)) |
-| `make mutants` | plants each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` in a copy of the RTL and checks that its test fails |
+| `make lint` | Verilator (`-Wall`) and slang on both builds of both tops |
+| `make test` | the write tracker's and the walker's own testbenches, and every top-level test of `dv/tests/cases/` in the simulator, in both builds of both tops, with the bridge's SVA checker bound |
+| `make elab` | checks the elaborated design of both tops for latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | the bridge's testbench in Verilator, with line and branch coverage of the bridge's RTL and the cover points of the test plan, on the first listed seed of each test and build |
+| `make formal` | SymbiYosys proofs of the bridge's six properties, unit by unit, and bounded checks of them on the whole bridge (see [formal/README.rst](formal/README.rst)) |
+| `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command. Outside CI, `make synth` synthesizes the
-large build at the ASAP7 slow corner, `make pnr` lays out the reduced build, `make eq` proves the
-routed netlist equal to its RTL, `make gls` runs the gate-level checks, and `make model` runs the
-protocol models. The tools behind each target are listed in `tools/README.rst`.
+`.ci/run` installs what these need and runs the same command.
+
+Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` tests,
+which repeat the random tests' traffic at length to measure a figure. That keeps CI within 100
+minutes on two cores, and the simulator still runs every listed seed in `make test`. Set
+`COVERAGE_ALL=1` to measure coverage over every listed run.
+
+Outside CI, `make synth` synthesizes the large builds of both tops at the ASAP7 slow corner, `make pnr`
+lays out the bridge's reduced build, `make eq` proves the routed netlist equal to its RTL, `make gls`
+runs the gate-level checks, and `make model` runs the protocol models. The tools behind each target
+are listed in `tools/README.rst`.
 
 ## Measured results
+
+### Bridge
 
 | Figure | Target | Measured | Conditions | Target of make |
 |---|---|---|---|---|
@@ -90,42 +157,59 @@ protocol models. The tools behind each target are listed in `tools/README.rst`.
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
 | Ordered write bandwidth | 90% of peak | 95.5% to 96.2% (large), 95.5% to 96.0% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
 | Full duplex, large build | none | reads 95.5%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
-| Line coverage of the RTL | 90% | 99.5% (large), 99.5% (small) | all listed tests merged per build | `make coverage` |
-| Branch coverage of the RTL | 90% | 97.8% (large), 97.6% (small) | all listed tests merged per build | `make coverage` |
+| Line coverage of the RTL | 90% | 99.8% (large), 99.8% (small) | first listed seed of each test, no `perf_` tests, merged per build | `make coverage` |
+| Branch coverage of the RTL | 90% | 97.7% (large), 97.7% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +99.9 ps by the layout estimate, +39.7 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 201,160, of which 42,297 registers | area 38,343.0 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +58.8 ps by the layout estimate, +153.4 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 197,499, of which 40,121 registers | area 37,644.7 um2 | `make synth` |
 
-The coverage figures were measured before the trackers were split into their present units and are
-not yet measured again (see the test plan). The bandwidth figures are printed by each run with its
-conditions. Peak is one data beat a cycle.
+The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
 number of cycles that a write tracker spends in each state (lines beginning with `OCC`). A run of twice
 the length moves each seed's figure by less than half a point. The synthesis figures are estimates
 before placement.
 
+### System MMU
+
+| Figure | Target | Measured | Conditions | Target of make |
+|---|---|---|---|---|
+| Added latency on a TLB hit, AxVALID to downstream AxVALID | at most 4 cycles | 4 (AR and AW, both builds) | zero load, nested context, outputs registered (`mmu_perf_hit_latency`) | `make test` |
+| Bursts issued on hits | one a cycle on each channel | 1.000 on AR and AW, both builds | 256 single-beat bursts on 4 IDs, every lookup a hit (`mmu_perf_hit_rate`) | `make test` |
+| Read bandwidth, large build | 95% of peak | 98.1% to 98.3% on three seeds | 8 IDs on 8 streams in one context, each reading 128 KB linearly with aligned INCR16, nested 4 KB over 2 MB, prefetch on, cold TLB and walk cache, walk and downstream latency 60 to 140 (`mmu_perf_read_bw`) | `make test` |
+| Read bandwidth, one context per stream, large build | 95% of peak | 95.6% to 97.1% on three seeds, 92.6% on a fourth | as above, with each stream in its own context (`mmu_perf_read_bw_ctx8`) | `make test` |
+| Write bandwidth, large build | 90% of peak | 100.0% on three seeds | one ID writing 256 KB linearly with aligned INCR16, the same translation and latencies (`mmu_perf_write_bw`) | `make test` |
+| Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/mmu_waivers.tsv` | `make mutants` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +135.0 ps by the layout estimate, +376.3 ps with ideal clocks | ASAP7 slow corner, no macros | `make synth` |
+| Cells, large build | none | 122,746, of which 21,885 registers | area 16,830.0 um2 | `make synth` |
+
+Bandwidth is counted from the first to the last data beat, so the cold-start walks before the first
+beat are outside it. Counted from the first request, the figures are 95.2% to 95.7% (one context),
+93.0% to 94.4% (one context per stream) and 90.3% to 90.8% (write). The plan's read conditions do not
+say how many contexts the eight streams use, so both cases are measured.
+
 ### Formal checks
 
-`make formal` runs bounded model checks (ABC `bmc3`) of the six properties on the whole bridge at
-the formal size (DATA_W 128, 4 read and 4 write trackers, 2 IDs, 2 regions), each against an
-environment that keeps the AXI, APB and link rules, with a witness task that must reach the state the
-property is about within its depth. The RAM read data and the AXI and link data are left free, which
-only adds behaviour. [formal/README.rst](formal/README.rst) gives the environment's limits. Each
-property is also a concurrent SVA assertion in `dv/sva/clb_top_sva.sv`, bound to `clb_top` in every
-simulation of `make test` and `make coverage`.
+`make formal` proves each of the bridge's six properties for unbounded time on the units that own
+it, at the formal size (DATA_W 128, 4 read and 4 write trackers, 2 IDs, 2 regions). Each unit is
+proved through its ports, with what its neighbours do as assumptions, and each such assumption is
+proved as an assertion on the unit that drives it, except where [formal/README.rst](formal/README.rst)
+says otherwise. The units' own invariants (busy bits, list heads and tails, elder pointers, one-hot
+picks, counters) are proved with them. Every proof has a witness task that must reach the state the
+property is about. The bounded checks of the properties on the whole bridge (ABC `bmc3`) stay in the
+list. Each property is also a concurrent SVA assertion in `dv/sva/clb_top_sva.sv`, bound to `clb_top`
+in every simulation of `make test` and `make coverage`.
 
-| Property | Mode and depth | Witness step | Result | Target of make |
-|---|---|---|---|---|
-| CompAcks leave in chain order, weak and strong mode | bounded, 23 steps | 21 | pass | `make formal` |
-| A failing write sends no request and no data | bounded, 18 steps | 8 | pass | `make formal` |
-| At most one response per accepted burst, none without one | bounded, 15 (writes) and 20 (reads) | 10, 13 | pass | `make formal` |
-| Each ID's read data returns in order | bounded, not reached | 22 | not run, see known issues | |
-| Every request carries the tag that was checked for its line | bounded, 20 steps each class | 8 | pass | `make formal` |
-| A write whose elders are acknowledged is acknowledged within 8 cycles | bounded, 28 steps | 21 | pass | `make formal` |
-| The units' own assertions | bounded, 10 steps | | pass | `make formal` |
-
-The whole list took 7 min 35 s with four tasks at a time on an 8-core machine, and 13 min 25 s with two tasks on a loaded one.
+| Property | Unbounded proof, units and engine | Bounded check of the whole bridge | Target of make |
+|---|---|---|---|
+| CompAcks leave in chain order, weak and strong mode | `wr_order` on `clb_wr_trk`, with the link and write buffer (`wr_link`, `wr_wdat`), k-induction | 23 steps | `make formal` |
+| A failing write sends no request and no data | `wr_fail` on `clb_wr_trk` and `wr_wdat` on the write buffer, k-induction | 18 steps | `make formal` |
+| Every accepted burst gets exactly one response | at most one, and none without one: `wr_bresp`, `rd_resp`, `rd_split`, k-induction. Gets one, written as a bounded-response safety property under a fair BREADY and RREADY: `wr_btime` (B within 17 cycles of the last line) and `rd_live` (a line's beats within 2n+1 cycles) | 15 (writes), 20 (reads) | `make formal` |
+| Each ID's read data returns in order | `rd_order` on `clb_rd_order`, `rd_recv`, `rd_lane`, k-induction | not run (see known issues) | `make formal` |
+| Every request carries the tag that was checked for its line | `rd_tag`, `chk_wr_tag`, `chk_link`, k-induction | 20 steps each class | `make formal` |
+| A write whose elders are acknowledged is acknowledged within a stated bound | `wr_acktime`, `wr_acktime_chk`, `wr_acktime_failing` (ABC `pdr`): 11 cycles at the tracker, 14 at the ports | 8 cycles, 28 steps | `make formal` |
+| A line checked before and after a commit is judged by the table the specification assigns it, with APB writes free | `chk_commit` on `clb_check`, k-induction | | `make formal` |
+| The units' own assertions | | 10 steps | `make formal` |
 
 ### Layout, equivalence and gate level
 
@@ -143,7 +227,7 @@ their halo). The reset is timed from the clock tree on. The layout took 12 min 1
 | Routed nets, router DRC | all routed, no violation | 74,055 of 74,055, 0 | `make pnr` |
 | Setup slack, WC and BC | 0 ps or more | +311.8 ps and +755.9 ps, no negative slack | `make pnr` |
 | Hold slack, WC and BC | 0 ps or more | +61.3 ps and +10.7 ps, no negative slack | `make pnr` |
-| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass (see `tools/README.rst`), macros compared at their pins, 93 s on two threads | `make eq` |
+| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 93 s on two threads | `make eq` |
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
 | Control outputs after reset, from X | all known | all known from the third clock edge of reset | `make gls` |
@@ -151,7 +235,7 @@ their halo). The reset is timed from the clock tree on. The layout took 12 min 1
 `make model` runs eight protocol model checks, and all eight give their expected result: the message
 model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
 ordering rule fails. The cycle model covers the write tracker pipeline only, so the read hazard and
-pending reads are not in it.
+pending reads are not in it. `make model` was not run again after the tracker split.
 
 ## Known issues
 
@@ -163,8 +247,28 @@ pending reads are not in it.
 - The reduced layout has 55,744 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
-- `make formal` gives bounded results only, and no unbounded proof finished (abc pdr and k-induction
-  were tried on the tag check). The read order check is not in `make formal`: its witness lies at step
-  22, and no depth past step 19 finished in 25 minutes. The check that every accepted burst gets its
-  response within a bound is not written. Both properties are checked in every simulation by the SVA
-  checker. The formal run takes about 13 minutes on two cores, over the 10 minutes it aims at.
+- The whole-bridge checks of `make formal` are bounded. The whole-bridge read order check is not in
+  the list: its witness lies at step 22, and no depth past step 19 finished in 25 minutes. Read order
+  is proved on the read units instead.
+- The unit proofs leave some links of the chain argued rather than proved: the AR queue and
+  allocation mux in `clb_axi_req`, data values through the reorder buffer's banks, that the home
+  answers only what it was sent, the write tracker's progress (`wr_done`, outside the default list:
+  k-induction lacked an invariant that bounds a line's age by its elders' ages, and ABC `pdr` was
+  still open at frame 54 after six minutes), so the "gets one response" half is proved from the B
+  table and the R sequencer onward only.
+- The whole-bridge `acktime` check bounds the CompAck wait at 8 cycles to a depth of 28 steps, but the
+  unit proofs support only 14 cycles at the ports. The specification states 14 as the proved bound.
+- A failing write line waits while CompAcks are offered back to back, or while a CompAck waits for a
+  TXRSP credit. The wait is bounded by the split rate of one line per two cycles, by argument, and no
+  test measures it.
+- The MMU's one-context-per-stream read bandwidth misses 95% on one of four listed seeds
+  (`mmu_perf_read_bw_ctx8`, seed 186, 92.6%, listed as `known-fail`). Demand walks keep the four walk
+  slots busy about half the time, so the prefetch cannot get ahead.
+- The MMU files `clb_mmu_req.sv` (991 lines), `clb_mmu_ptw_slot.sv`, `clb_mmu_ptw.sv` and
+  `clb_mmu_regs.sv` (about 690 to 770 lines) are longer than the 600 lines after which a file is
+  usually split, though about 40% of each is declarations and assertions.
+- In the MMU's formal build (four AW queue entries), an AW stream that always hits reaches 0.8 bursts
+  a cycle, because a write stays in its queue until its AW is first presented. The large and small
+  builds run at one a cycle.
+- The MMU's AxREADY drops for a cycle after an invalidation while translations are looked up again.
+- The MMU has no coverage, formal proofs, layout, equivalence or gate-level runs yet.
