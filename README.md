@@ -134,7 +134,13 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of the bridge's six properties, unit by unit, and bounded checks of them on the whole bridge (see [formal/README.rst](formal/README.rst)) |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command.
+`.ci/run` installs what these need and runs the same command. On this 8-core machine it passed in
+48 min 21 s, pinned to six cores while a second run used the other two, and to four cores for its
+last nine minutes (the end of `make formal` and `make mutants`). Pinned to two cores, its steps took
+85 min 49 s together: lint, test, elab and coverage in 55 min 29 s in one run, and `make formal` (22
+min 12 s) and `make mutants` (8 min 8 s) in runs of their own on two other cores, because the first
+run would not have finished in the time available. On six cores `make formal` took 15 min 19 s, of
+which the whole-bridge `order` check alone took 919 s.
 
 Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` tests,
 which repeat the random tests' traffic at length to measure a figure. That keeps CI within 100
@@ -272,3 +278,6 @@ pending reads are not in it. `make model` was not run again after the tracker sp
   builds run at one a cycle.
 - The MMU's AxREADY drops for a cycle after an invalidation while translations are looked up again.
 - The MMU has no coverage, formal proofs, layout, equivalence or gate-level runs yet.
+- `.ci/run` took 48 min 21 s on six cores of this machine beside a two-core run, over the 45 minutes
+  it aims at, and `make formal` took 15 min 19 s there, over its 15 minutes. Neither was measured on
+  the whole machine alone. The whole-bridge `order` check (919 s) is the longest task.
