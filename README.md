@@ -138,8 +138,7 @@ make lint test elab coverage formal mutants
 48 min 21 s, pinned to six cores while a second run used the other two, and to four cores for its
 last seven minutes (the end of `make formal` and `make mutants`). Pinned to two cores, its steps took
 85 min 49 s together: lint, test, elab and coverage in 55 min 29 s in one run, and `make formal` (22
-min 12 s) and `make mutants` (8 min 8 s) in runs of their own on two other cores, because the first
-run would not have finished in the time available. On six cores `make formal` took 15 min 19 s, of
+min 12 s) and `make mutants` (8 min 8 s) in runs of their own, each on two other cores. On six cores `make formal` took 15 min 19 s, of
 which the whole-bridge `order` check alone took 919 s.
 
 Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` tests,
