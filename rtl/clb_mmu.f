@@ -1,3 +1,4 @@
+rtl/clb_onehot_pkg.sv
 rtl/clb_mmu_pkg.sv
 rtl/clb_mmu_tlb_alloc.sv
 rtl/clb_mmu_tlb_port.sv

@@ -267,6 +267,21 @@ package clb_mmu_pkg;
   localparam int INV_KIND_LO = 0;
   localparam int INV_CTX_LO = 4;
 
+  // Legal T0SZ and VT0SZ values of the 4 KB granule
+  localparam int SZ_W = 6;
+  localparam logic [SZ_W-1:0] T0SZ_MIN = 6'd16;
+  localparam logic [SZ_W-1:0] T0SZ_MAX = 6'd39;
+  localparam logic [SZ_W-1:0] VT0SZ_MIN = 6'd24;
+  localparam logic [SZ_W-1:0] VT0SZ_MAX = 6'd39;
+
+  // Clamp a size field into its legal range
+  function automatic logic [SZ_W-1:0] clamp_size_field(input logic [SZ_W-1:0] value, input logic [SZ_W-1:0] low,
+                                                       input logic [SZ_W-1:0] high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
   // Bytes covered by a page size, as a mask of VPN bits that the size leaves free
   function automatic logic [VPN_W-1:0] size_vpn_mask(input page_size_e size);
     case (size)

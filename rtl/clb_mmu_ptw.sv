@@ -2,6 +2,7 @@
 
 module clb_mmu_ptw
   import clb_mmu_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_WALK = 4,
   parameter int NUM_CTX = 8,
@@ -59,14 +60,9 @@ module clb_mmu_ptw
 
   localparam int SLOT_W = WALK_ID_W;
   localparam int NUM_GEN = 2;
-  localparam int SZ_W = 6;
   localparam int SZ_CALC_W = 7;
   localparam int COUNT_W = $clog2(NUM_WALK + 1);
   localparam int PF_DEPTH = NUM_WALK;
-  localparam logic [SZ_W-1:0] T0SZ_MIN = 6'd16;
-  localparam logic [SZ_W-1:0] T0SZ_MAX = 6'd39;
-  localparam logic [SZ_W-1:0] VT0SZ_MIN = 6'd24;
-  localparam logic [SZ_W-1:0] VT0SZ_MAX = 6'd39;
 
   // Register of one context, zero past NUM_CTX
   function automatic ctx_cfg_t cfg_of(input ctx_cfg_t [NUM_CTX-1:0] cfg, input logic [CTX_W-1:0] ctx);
@@ -76,26 +72,6 @@ module clb_mmu_ptw
       pick = pick | (cfg[c] & {$bits(ctx_cfg_t) {ctx == CTX_W'(c)}});
     end
     return pick;
-  endfunction
-
-  // OR-encode a vector that is one-hot or zero
-  function automatic logic [SLOT_W-1:0] encode(input logic [NUM_WALK-1:0] vec);
-    logic [SLOT_W-1:0] idx;
-    idx = '0;
-    for (int s = 0; s < NUM_WALK; s++) begin
-      if (vec[s]) begin
-        idx = idx | SLOT_W'(s);
-      end
-    end
-    return idx;
-  endfunction
-
-  // Clamp a size field into its legal range
-  function automatic logic [SZ_W-1:0] clamp_sz(input logic [SZ_W-1:0] value, input logic [SZ_W-1:0] low,
-                                               input logic [SZ_W-1:0] high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
   endfunction
 
   // Slot status
@@ -233,7 +209,7 @@ module clb_mmu_ptw
   // Find the lowest free slot for a demand walk
   assign free_vec   = ~slot_busy;
   assign free_first = free_vec & (~free_vec + 1'b1);
-  assign free_idx   = encode(free_first);
+  assign free_idx   = SLOT_W'(onehot_encode(onehot_vec_t'(free_first)));
 
   always_comb begin
     free_count = '0;
@@ -265,7 +241,7 @@ module clb_mmu_ptw
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       o_walk_ready[p] = i_rst_n && (i_walk_req[p].hint || port_grant[p]);
-      o_walk_slot[p]  = (|join_match[p]) ? encode(join_match[p]) : free_idx;
+      o_walk_slot[p]  = (|join_match[p]) ? SLOT_W'(onehot_encode(onehot_vec_t'(join_match[p]))) : free_idx;
     end
   end
 
@@ -312,9 +288,9 @@ module clb_mmu_ptw
   always_comb begin
     pf1_cfg = cfg_of(i_ctx_cfg, pf1_ctx_r);
     if (pf1_cfg.s1_en) begin
-      pf1_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(clamp_sz(pf1_cfg.t0sz, T0SZ_MIN, T0SZ_MAX));
+      pf1_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(clamp_size_field(pf1_cfg.t0sz, T0SZ_MIN, T0SZ_MAX));
     end else if (pf1_cfg.s2_en) begin
-      pf1_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(clamp_sz(pf1_cfg.vt0sz, VT0SZ_MIN, VT0SZ_MAX));
+      pf1_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(clamp_size_field(pf1_cfg.vt0sz, VT0SZ_MIN, VT0SZ_MAX));
     end else begin
       pf1_page_bits = SZ_CALC_W'(PPN_W);
     end
@@ -477,7 +453,7 @@ module clb_mmu_ptw
         lookup_r <= slot_lookup[s];
       end
     end
-    lookup_slot_r  <= encode(lookup_grant);
+    lookup_slot_r  <= SLOT_W'(onehot_encode(onehot_vec_t'(lookup_grant)));
     wc_pipe_slot_r <= {wc_pipe_slot_r[WC_LOOKUP_LAT-2:0], lookup_slot_r};
   end
 
@@ -515,7 +491,7 @@ module clb_mmu_ptw
 
   always_ff @(posedge i_clk) begin
     if (read_valid) begin
-      ar_id_r   <= encode(read_grant);
+      ar_id_r   <= SLOT_W'(onehot_encode(onehot_vec_t'(read_grant)));
       ar_addr_r <= '0;
       ar_ns_r   <= 1'b0;
       for (int s = 0; s < NUM_WALK; s++) begin
@@ -630,7 +606,7 @@ module clb_mmu_ptw
 
   always_ff @(posedge i_clk) begin
     if (done_valid) begin
-      done_slot_r <= encode(done_grant);
+      done_slot_r <= SLOT_W'(onehot_encode(onehot_vec_t'(done_grant)));
       done_r      <= done_result;
       tlb_fill_r  <= '{
         ctx: done_ctx,
@@ -702,7 +678,7 @@ module clb_mmu_ptw
     end else begin
       finish_r <= done_valid;
     end
-    finish_slot_r <= encode(done_grant);
+    finish_slot_r <= SLOT_W'(onehot_encode(onehot_vec_t'(done_grant)));
   end
 
   // Count the slots that only prefetch

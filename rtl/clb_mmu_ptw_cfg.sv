@@ -19,19 +19,12 @@ module clb_mmu_ptw_cfg
   output logic [PPN_W-1:0] o_ipa_limit
 );
 
-  localparam int SZ_W = 6;
   localparam int CALC_W = 7;
   localparam int DESC_ALIGN = 3;
 
   localparam logic [1:0] LEVEL_0 = 2'd0;
   localparam logic [1:0] LEVEL_1 = 2'd1;
   localparam logic [1:0] LEVEL_2 = 2'd2;
-
-  // T0SZ and VT0SZ limits of the 4 KB granule
-  localparam logic [SZ_W-1:0] T0SZ_MIN = 6'd16;
-  localparam logic [SZ_W-1:0] T0SZ_MAX = 6'd39;
-  localparam logic [SZ_W-1:0] VT0SZ_MIN = 6'd24;
-  localparam logic [SZ_W-1:0] VT0SZ_MAX = 6'd39;
 
   // Stage-2 start levels from SL0
   localparam logic [1:0] SL0_LEVEL_2 = 2'd0;
@@ -48,17 +41,9 @@ module clb_mmu_ptw_cfg
   logic [CALC_W-1:0] s1_align;
   logic [CALC_W-1:0] s2_align;
 
-  // Clamp a size field into its legal range
-  function automatic logic [SZ_W-1:0] clamp_sz(input logic [SZ_W-1:0] value, input logic [SZ_W-1:0] low,
-                                               input logic [SZ_W-1:0] high);
-    if (value < low) return low;
-    if (value > high) return high;
-    return value;
-  endfunction
-
   // Check the input against its size
-  assign t0sz          = clamp_sz(i_t0sz, T0SZ_MIN, T0SZ_MAX);
-  assign vt0sz         = clamp_sz(i_vt0sz, VT0SZ_MIN, VT0SZ_MAX);
+  assign t0sz          = clamp_size_field(i_t0sz, T0SZ_MIN, T0SZ_MAX);
+  assign vt0sz         = clamp_size_field(i_vt0sz, VT0SZ_MIN, VT0SZ_MAX);
   assign va_page_bits  = PAGE_BITS_BIAS - CALC_W'(t0sz);
   assign ipa_page_bits = PAGE_BITS_BIAS - CALC_W'(vt0sz);
   assign o_va_wide     = |(i_vpn & ({VPN_W{1'b1}} << va_page_bits));

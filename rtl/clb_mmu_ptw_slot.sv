@@ -59,7 +59,6 @@ module clb_mmu_ptw_slot
   localparam int S1_INDEX_W = LEVEL_BITS;
   localparam int S2_INDEX_W = LEVEL_BITS + 4;
   localparam int DESC_SHIFT = 3;
-  localparam int SZ_W = 6;
   localparam int AP_W = 2;
 
   localparam logic [LEVEL_W-1:0] LEVEL_0 = 2'd0;

@@ -2,6 +2,7 @@
 
 module clb_mmu_req
   import clb_mmu_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int ID_W = 8,
   parameter int NUM_Q = 16,
@@ -281,17 +282,6 @@ module clb_mmu_req
   endfunction
 
   // OR-encode a vector that is one-hot or zero
-  function automatic logic [IDX_W-1:0] encode(input logic [NUM_Q-1:0] vec);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_Q; i++) begin
-      if (vec[i]) begin
-        idx = idx | IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   // Classify the incoming burst from the stream table and its context
   assign accept    = i_avalid && o_aready;
   assign in_stream = i_auser[TAG_W+:STREAM_W];
@@ -381,7 +371,7 @@ module clb_mmu_req
   // their enables.
   assign lookup_new   = accept && in_translate;
   assign relook_sel   = oldest(relook_vec, older);
-  assign relook_idx   = encode(relook_sel);
+  assign relook_idx   = IDX_W'(onehot_encode(onehot_vec_t'(relook_sel)));
   assign lookup_again = !accept && (|relook_vec);
 
   always_ff @(posedge i_clk) begin

@@ -2,6 +2,7 @@
 
 module clb_mmu_req_walk
   import clb_mmu_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int NUM_Q = 16,
   localparam int IDX_W = (NUM_Q > 1) ? $clog2(NUM_Q) : 1
@@ -41,17 +42,6 @@ module clb_mmu_req_walk
   logic [IDX_W-1:0] take_idx;
 
   // OR-encode a vector that is one-hot or zero
-  function automatic logic [IDX_W-1:0] encode(input logic [NUM_Q-1:0] vec);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < NUM_Q; i++) begin
-      if (vec[i]) begin
-        idx = idx | IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   // Pick the oldest waiting entry
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
@@ -64,7 +54,7 @@ module clb_mmu_req_walk
   assign o_accept_idx = req_idx_r;
   assign hint_accept  = !req_valid_r && hint_valid_r && i_walk_ready;
   assign load         = (!req_valid_r || o_accept) && (|i_miss);
-  assign take_idx     = encode(o_take);
+  assign take_idx     = IDX_W'(onehot_encode(onehot_vec_t'(o_take)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -1,3 +1,4 @@
+rtl/clb_onehot_pkg.sv
 rtl/clb_mmu_pkg.sv
 rtl/clb_mmu_ptw_rr.sv
 rtl/clb_mmu_ptw_cfg.sv
