@@ -10,7 +10,9 @@ The same tests run twice. ``make test`` runs them in the simulator. ``make cover
 same testbench with Verilator, runs each listed test once per build on its first listed seed,
 merges the line and branch coverage of the RTL per build and checks the cover points below. It
 leaves out the further seeds and the ``perf_`` tests, which repeat the random tests' traffic at
-length, so that CI fits on two cores. ``COVERAGE_ALL=1`` runs every listed entry.
+length, so that CI fits on two cores. ``COVERAGE_ALL=1`` runs every listed entry. To run only some
+lists in the simulator, name them in ``TEST_LISTS`` (for example
+``TEST_LISTS="dv/tests/cases/mmu_*.list" make test``).
 
 Coverage goals
 --------------

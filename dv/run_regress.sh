@@ -12,8 +12,8 @@ small=(-GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16)
 mmu_large=(-GDATA_W=256 -GID_W=8 -GNUM_TLB=64 -GNUM_WC=32 -GNUM_WALK=4 -GNUM_AR=16 -GNUM_AW=16 -GNUM_IDT=16 -GNUM_CTX=8)
 mmu_small=(-GDATA_W=128 -GID_W=8 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 -GNUM_AR=8 -GNUM_AW=8 -GNUM_IDT=8 -GNUM_CTX=8)
 
-# Collect test runs
-runs=$(cat dv/tests/cases/*.list | sed -e 's/#.*//' -e '/^[[:space:]]*$/d')
+# Collect test runs, from every list unless TEST_LISTS names some
+runs=$(cat ${TEST_LISTS:-dv/tests/cases/*.list} | sed -e 's/#.*//' -e '/^[[:space:]]*$/d')
 if [ -z "$runs" ]; then
   echo "no tests listed"
   exit 1
