@@ -81,6 +81,7 @@ run_task() {
 }
 export -f run_task
 
+started=$(date +%s)
 results=$(printf '%s\n' $tasks | xargs -P "$jobs" -I{} bash -c 'run_task "$1"' _ {} | tee -a /dev/stderr)
 
 # Summarize and fail on anything but a pass
@@ -91,6 +92,7 @@ while read -r tag task result time detail; do
   printf '%-20s %-7s %-7s %s\n' "$task" "$result" "$time" "$detail"
   [ "$result" = "PASS" ] || status=1
 done < <(echo "$results" | grep '^RESULT' | sort)
+echo "formal: $(( $(date +%s) - started )) s wall time on $jobs parallel jobs"
 if [ $status -ne 0 ]; then
   echo "formal: FAIL (see $out/<task>.log)"
 else
