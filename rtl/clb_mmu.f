@@ -2,6 +2,7 @@ rtl/clb_onehot_pkg.sv
 rtl/clb_mmu_pkg.sv
 rtl/clb_mmu_tlb_alloc.sv
 rtl/clb_mmu_tlb_port.sv
+rtl/clb_mmu_fill.sv
 rtl/clb_mmu_tlb.sv
 rtl/clb_mmu_wcache.sv
 rtl/clb_mmu_ptw_rr.sv

@@ -37,7 +37,7 @@ module clb_mmu_tlb
 
   // Entry table
   tlb_entry_t [NUM_TLB-1:0]            entry_r;
-  logic [NUM_TLB-1:0]                  valid_r;
+  logic [NUM_TLB-1:0]                  entry_valid;
   logic [NUM_TLB-1:0][CTX_W-1:0]       entry_ctx;
   logic [NUM_TLB-1:0][VPN_W-1:0]       entry_vpn;
   page_size_e [NUM_TLB-1:0]            entry_size;
@@ -46,18 +46,13 @@ module clb_mmu_tlb
   logic [NUM_TLB-1:0]                  entry_used;
 
   // Fill, chosen in one cycle and written in the next
-  logic                                fill_pend_r;
-  tlb_entry_t                          fill_r;
-  logic [NUM_TLB-1:0]                  fill_target_r;
-  logic [NUM_TLB-1:0]                  fill_match_r;
-  logic [NUM_TLB-1:0]                  fill_drop;
+  logic                                pend_valid;
+  tlb_entry_t                          pend_entry;
   logic [NUM_TLB-1:0]                  fill_busy;
   logic [NUM_TLB-1:0]                  fill_match;
   logic                                fill_on_pend;
   logic                                fill_kill;
-  logic                                fill_take;
   logic [NUM_TLB-1:0]                  alloc_target;
-  logic [NUM_TLB-1:0]                  fill_target;
   logic                                pend_kill;
 
   // Invalidation and the used bits
@@ -65,7 +60,6 @@ module clb_mmu_tlb
   logic [NUM_PORTS:0][NUM_TLB-1:0]     touch_chain;
   logic [NUM_PORTS-1:0][NUM_TLB-1:0]   port_sel;
   logic [NUM_TLB-1:0]                  lookup_touch;
-  logic [NUM_TLB-1:0]                  valid_nxt;
 
   // Probe
   logic [NUM_TLB-1:0]                  probe_match;
@@ -103,7 +97,7 @@ module clb_mmu_tlb
   // Remove the entries that this cycle's command names
   always_comb begin
     for (int e = 0; e < NUM_TLB; e++) begin
-      inv_kill[e] = i_inv_valid && valid_r[e] &&
+      inv_kill[e] = i_inv_valid && entry_valid[e] &&
         inv_hit(i_inv, entry_r[e].ctx, entry_r[e].vpn, entry_r[e].size, entry_r[e].s1_size);
     end
   end
@@ -123,7 +117,7 @@ module clb_mmu_tlb
       .i_entry_ppn(entry_ppn),
       .i_entry_perm(entry_perm),
       .i_entry_used(entry_used),
-      .i_entry_valid(valid_r),
+      .i_entry_valid(entry_valid),
       .i_entry_write(fill_busy),
       .i_entry_kill(inv_kill),
       .i_valid(i_lookup_valid[p]),
@@ -149,23 +143,20 @@ module clb_mmu_tlb
   end
 
   // Find valid entries that hold the fill's page under either size
-  assign fill_busy = fill_pend_r ? fill_target_r : '0;
-
   always_comb begin
     for (int e = 0; e < NUM_TLB; e++) begin
-      fill_match[e] = valid_r[e] && !fill_busy[e] && (entry_r[e].ctx == i_fill.ctx) &&
+      fill_match[e] = entry_valid[e] && !fill_busy[e] && (entry_r[e].ctx == i_fill.ctx) &&
         page_match(entry_r[e].vpn, i_fill.vpn, size_vpn_mask(entry_r[e].size) | size_vpn_mask(i_fill.size));
     end
   end
 
   // Send a fill of the pending fill's page to the same entry
-  assign fill_on_pend = fill_pend_r
-      && (fill_r.ctx == i_fill.ctx)
-      && page_match(fill_r.vpn, i_fill.vpn, size_vpn_mask(fill_r.size) | size_vpn_mask(i_fill.size));
+  assign fill_on_pend = pend_valid
+      && (pend_entry.ctx == i_fill.ctx)
+      && page_match(pend_entry.vpn, i_fill.vpn, size_vpn_mask(pend_entry.size) | size_vpn_mask(i_fill.size));
 
   // Drop a fill that a command in the same cycle removes
   assign fill_kill = i_inv_valid && inv_hit(i_inv, i_fill.ctx, i_fill.vpn, i_fill.size, i_fill.s1_size);
-  assign fill_take = i_fill_valid && !fill_kill;
 
   // Replacement takes an invalid entry first, else a tree pseudo-LRU victim
   clb_mmu_tlb_alloc #(
@@ -174,57 +165,42 @@ module clb_mmu_tlb
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_match(fill_match),
-    .i_free(~valid_r & ~fill_busy),
+    .i_free(~entry_valid & ~fill_busy),
     .i_touch(lookup_touch),
     .i_write(fill_busy),
     .o_target(alloc_target)
   );
 
-  assign fill_target = fill_on_pend ? fill_target_r : alloc_target;
-
-  // Register the target and duplicates of every fill, so that only the pending bit waits on the command compare
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_pend_r   <= 1'b0;
-      fill_target_r <= '0;
-      fill_match_r  <= '0;
-    end else begin
-      fill_pend_r   <= fill_take;
-      fill_target_r <= fill_target;
-      fill_match_r  <= fill_match;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_fill_valid) begin
-      fill_r <= i_fill;
-    end
-  end
+  // Register the fill and keep the valid bits
+  clb_mmu_fill #(
+    .NUM(NUM_TLB),
+    .ENTRY_W($bits(tlb_entry_t))
+  ) u_fill (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_fill_valid(i_fill_valid),
+    .i_fill(i_fill),
+    .i_fill_kill(fill_kill),
+    .i_fill_on_pend(fill_on_pend),
+    .i_fill_match(fill_match),
+    .i_alloc_target(alloc_target),
+    .o_pend_valid(pend_valid),
+    .o_pend_entry(pend_entry),
+    .i_pend_kill(pend_kill),
+    .o_write(fill_busy),
+    .i_inv_kill(inv_kill),
+    .o_valid(entry_valid)
+  );
 
   // Check the pending fill against this cycle's command as well
-  assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.ctx, fill_r.vpn, fill_r.size, fill_r.s1_size);
-
-  // Valid bits: invalidation, duplicates of the fill, then the fill itself
-  assign fill_drop = fill_pend_r ? (fill_match_r & ~fill_target_r) : '0;
-
-  always_comb begin
-    valid_nxt = valid_r & ~inv_kill & ~fill_drop;
-    valid_nxt = (valid_nxt & ~fill_busy) | (fill_busy & {NUM_TLB{!pend_kill}});
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= valid_nxt;
-    end
-  end
+  assign pend_kill = i_inv_valid
+      && inv_hit(i_inv, pend_entry.ctx, pend_entry.vpn, pend_entry.size, pend_entry.s1_size);
 
   // Entry contents and used bits
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_TLB; e++) begin
       if (fill_busy[e]) begin
-        entry_r[e] <= fill_r;
+        entry_r[e] <= pend_entry;
       end else if (touch_chain[NUM_PORTS][e]) begin
         entry_r[e].used <= 1'b1;
       end
@@ -234,13 +210,13 @@ module clb_mmu_tlb
   // Probe the table and the pending fill, leaving out what this cycle's command removes
   always_comb begin
     for (int e = 0; e < NUM_TLB; e++) begin
-      probe_match[e] = valid_r[e] && (entry_r[e].ctx == i_probe_ctx) &&
+      probe_match[e] = entry_valid[e] && (entry_r[e].ctx == i_probe_ctx) &&
         page_match(entry_r[e].vpn, i_probe_vpn, size_vpn_mask(entry_r[e].size));
     end
   end
 
-  assign probe_pend = fill_pend_r && (fill_r.ctx == i_probe_ctx) && page_match(
-    fill_r.vpn, i_probe_vpn, size_vpn_mask(fill_r.size)
+  assign probe_pend = pend_valid && (pend_entry.ctx == i_probe_ctx) && page_match(
+    pend_entry.vpn, i_probe_vpn, size_vpn_mask(pend_entry.size)
   );
 
   always_ff @(posedge i_clk) begin
@@ -258,7 +234,6 @@ module clb_mmu_tlb
 
 `ifndef SYNTHESIS
   logic [MAX_CTX-1:0] ctx_present;
-  logic [NUM_TLB-1:0] written_r;
   logic               inv_ctx_r;
   logic [CTX_W-1:0]   inv_ctx_num_r;
   logic               overlap;
@@ -272,7 +247,7 @@ module clb_mmu_tlb
       for (int j = i + 1; j < NUM_TLB; j++) begin
         free_mask = size_vpn_mask(entry_r[i].size) | size_vpn_mask(entry_r[j].size);
         same_page = page_match(entry_r[i].vpn, entry_r[j].vpn, free_mask);
-        if (valid_r[i] && valid_r[j] && (entry_r[i].ctx == entry_r[j].ctx) && same_page) begin
+        if (entry_valid[i] && entry_valid[j] && (entry_r[i].ctx == entry_r[j].ctx) && same_page) begin
           overlap = 1'b1;
         end
       end
@@ -282,7 +257,7 @@ module clb_mmu_tlb
   always_comb begin
     ctx_present = '0;
     for (int e = 0; e < NUM_TLB; e++) begin
-      if (valid_r[e]) begin
+      if (entry_valid[e]) begin
         ctx_present[entry_r[e].ctx] = 1'b1;
       end
     end
@@ -290,25 +265,18 @@ module clb_mmu_tlb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      written_r <= '0;
       inv_ctx_r <= 1'b0;
     end else begin
-      written_r <= (fill_pend_r && !pend_kill) ? fill_target_r : '0;
       inv_ctx_r <= i_inv_valid && (i_inv.kind inside {INV_CTX, INV_IPA});
     end
     inv_ctx_num_r <= i_inv.ctx;
   end
 
-  fill_target_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
-  fill_drop_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop & fill_busy)));
-  fill_written_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written_r & ~valid_r) == '0);
   no_overlap_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !overlap);
   inv_all_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid && (i_inv.kind == INV_ALL) |=> (valid_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inv_valid && (i_inv.kind == INV_ALL) |=> (entry_valid == '0));
   inv_ctx_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_ctx_r |-> !ctx_present[inv_ctx_num_r]);
   fill_size_a :

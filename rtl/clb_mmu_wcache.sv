@@ -32,8 +32,7 @@ module clb_mmu_wcache
 
   // Entry table
   wc_entry_t [NUM_WC-1:0]    entry_r;
-  logic [NUM_WC-1:0]         valid_r;
-  logic [NUM_WC-1:0]         valid_nxt;
+  logic [NUM_WC-1:0]         entry_valid;
   logic [NUM_WC-1:0]         inv_kill;
 
   // Compare stage
@@ -69,18 +68,13 @@ module clb_mmu_wcache
   logic                      leaf_s2_xn_r;
 
   // Fill, chosen in one cycle and written in the next
-  logic                      fill_pend_r;
-  wc_entry_t                 fill_r;
-  logic [NUM_WC-1:0]         fill_target_r;
-  logic [NUM_WC-1:0]         fill_match_r;
-  logic [NUM_WC-1:0]         fill_drop;
+  logic                      pend_valid;
+  wc_entry_t                 pend_entry;
   logic [NUM_WC-1:0]         fill_busy;
   logic [NUM_WC-1:0]         fill_match;
   logic                      fill_on_pend;
   logic                      fill_kill;
-  logic                      fill_take;
   logic [NUM_WC-1:0]         alloc_target;
-  logic [NUM_WC-1:0]         fill_target;
   logic                      pend_kill;
 
   // Keep the lowest set bit of a vector
@@ -146,7 +140,7 @@ module clb_mmu_wcache
   // Remove the entries that this cycle's command names
   always_comb begin
     for (int e = 0; e < NUM_WC; e++) begin
-      inv_kill[e] = i_inv_valid && valid_r[e] &&
+      inv_kill[e] = i_inv_valid && entry_valid[e] &&
         inv_hit(i_inv, entry_r[e].kind, entry_r[e].ctx, entry_r[e].level, entry_r[e].page);
     end
   end
@@ -156,7 +150,7 @@ module clb_mmu_wcache
 
   always_comb begin
     for (int e = 0; e < NUM_WC; e++) begin
-      page_hit[e] = valid_r[e]
+      page_hit[e] = entry_valid[e]
           && (entry_r[e].ctx == i_lookup.ctx)
           && prefix_match(entry_r[e].page, entry_r[e].level, i_lookup.page);
       table_match[e] = page_hit[e] && (entry_r[e].kind == table_kind);
@@ -183,8 +177,8 @@ module clb_mmu_wcache
   end
 
   // Pick the deepest valid match of each kind
-  assign table_sel = deepest(s1_table_r & valid_r, entry_r);
-  assign leaf_sel  = deepest(s1_leaf_r & valid_r, entry_r);
+  assign table_sel = deepest(s1_table_r & entry_valid, entry_r);
+  assign leaf_sel  = deepest(s1_leaf_r & entry_valid, entry_r);
 
   // Mux the picked entries
   always_comb begin
@@ -240,11 +234,9 @@ module clb_mmu_wcache
   assign o_result.leaf_s2_xn  = leaf_s2_xn_r;
 
   // Find a valid entry of the same kind, context, level and prefix
-  assign fill_busy = fill_pend_r ? fill_target_r : '0;
-
   always_comb begin
     for (int e = 0; e < NUM_WC; e++) begin
-      fill_match[e] = valid_r[e] && !fill_busy[e]
+      fill_match[e] = entry_valid[e] && !fill_busy[e]
           && (entry_r[e].kind == i_fill.kind)
           && (entry_r[e].ctx == i_fill.ctx)
           && (entry_r[e].level == i_fill.level)
@@ -253,15 +245,14 @@ module clb_mmu_wcache
   end
 
   // Send a fill of the pending fill's prefix to the same entry
-  assign fill_on_pend = fill_pend_r
-      && (fill_r.kind == i_fill.kind)
-      && (fill_r.ctx == i_fill.ctx)
-      && (fill_r.level == i_fill.level)
-      && prefix_match(fill_r.page, i_fill.level, i_fill.page);
+  assign fill_on_pend = pend_valid
+      && (pend_entry.kind == i_fill.kind)
+      && (pend_entry.ctx == i_fill.ctx)
+      && (pend_entry.level == i_fill.level)
+      && prefix_match(pend_entry.page, i_fill.level, i_fill.page);
 
   // Drop a fill that a command in the same cycle removes
   assign fill_kill = i_inv_valid && inv_hit(i_inv, i_fill.kind, i_fill.ctx, i_fill.level, i_fill.page);
-  assign fill_take = i_fill_valid && !fill_kill;
 
   // Replacement takes an invalid entry first, else a tree pseudo-LRU victim
   clb_mmu_tlb_alloc #(
@@ -270,57 +261,41 @@ module clb_mmu_wcache
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_match(fill_match),
-    .i_free(~valid_r & ~fill_busy),
+    .i_free(~entry_valid & ~fill_busy),
     .i_touch(table_sel | leaf_sel),
     .i_write(fill_busy),
     .o_target(alloc_target)
   );
 
-  assign fill_target = fill_on_pend ? fill_target_r : alloc_target;
-
-  // Register the target and duplicates of every fill, so that only the pending bit waits on the command compare
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_pend_r   <= 1'b0;
-      fill_target_r <= '0;
-      fill_match_r  <= '0;
-    end else begin
-      fill_pend_r   <= fill_take;
-      fill_target_r <= fill_target;
-      fill_match_r  <= fill_match;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_fill_valid) begin
-      fill_r <= i_fill;
-    end
-  end
+  // Register the fill and keep the valid bits
+  clb_mmu_fill #(
+    .NUM(NUM_WC),
+    .ENTRY_W($bits(wc_entry_t))
+  ) u_fill (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_fill_valid(i_fill_valid),
+    .i_fill(i_fill),
+    .i_fill_kill(fill_kill),
+    .i_fill_on_pend(fill_on_pend),
+    .i_fill_match(fill_match),
+    .i_alloc_target(alloc_target),
+    .o_pend_valid(pend_valid),
+    .o_pend_entry(pend_entry),
+    .i_pend_kill(pend_kill),
+    .o_write(fill_busy),
+    .i_inv_kill(inv_kill),
+    .o_valid(entry_valid)
+  );
 
   // Check the pending fill against this cycle's command as well
-  assign pend_kill = i_inv_valid && inv_hit(i_inv, fill_r.kind, fill_r.ctx, fill_r.level, fill_r.page);
-
-  // Valid bits: invalidation, duplicates of the fill, then the fill itself
-  assign fill_drop = fill_pend_r ? (fill_match_r & ~fill_target_r) : '0;
-
-  always_comb begin
-    valid_nxt = valid_r & ~inv_kill & ~fill_drop;
-    valid_nxt = (valid_nxt & ~fill_busy) | (fill_busy & {NUM_WC{!pend_kill}});
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= valid_nxt;
-    end
-  end
+  assign pend_kill = i_inv_valid && inv_hit(i_inv, pend_entry.kind, pend_entry.ctx, pend_entry.level, pend_entry.page);
 
   // Entry contents
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < NUM_WC; e++) begin
       if (fill_busy[e]) begin
-        entry_r[e] <= fill_r;
+        entry_r[e] <= pend_entry;
       end
     end
   end
@@ -349,7 +324,7 @@ module clb_mmu_wcache
         same_key = (entry_r[i].kind == entry_r[j].kind) && (entry_r[i].ctx == entry_r[j].ctx) &&
           (entry_r[i].level == entry_r[j].level);
         same_prefix = prefix_match(entry_r[i].page, entry_r[i].level, entry_r[j].page);
-        if (valid_r[i] && valid_r[j] && same_key && same_prefix) begin
+        if (entry_valid[i] && entry_valid[j] && same_key && same_prefix) begin
           duplicate = 1'b1;
         end
       end
@@ -360,7 +335,7 @@ module clb_mmu_wcache
     ctx_present    = '0;
     ctx_s1_present = '0;
     for (int e = 0; e < NUM_WC; e++) begin
-      if (valid_r[e]) begin
+      if (entry_valid[e]) begin
         ctx_present[entry_r[e].ctx] = 1'b1;
         if (entry_r[e].kind == WC_S1_TABLE) begin
           ctx_s1_present[entry_r[e].ctx] = 1'b1;
@@ -388,14 +363,11 @@ module clb_mmu_wcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_r |=> !o_result.leaf_hit);
   result_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_valid |-> ##2 o_result_valid);
-  fill_target_onehot_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_pend_r |-> $onehot(fill_target_r));
-  fill_drop_apart_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(fill_drop & fill_busy)));
   no_duplicate_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !duplicate);
   inv_all_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inv_valid && (i_inv.kind == INV_ALL) |=> (valid_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_inv_valid && (i_inv.kind == INV_ALL) |=> (entry_valid == '0));
   inv_ctx_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_ctx_r |-> !ctx_present[inv_ctx_num_r]);
   inv_stage1_a :
