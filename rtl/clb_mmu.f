@@ -15,5 +15,6 @@ rtl/clb_mmu_req_walk.sv
 rtl/clb_mmu_req.sv
 rtl/clb_mmu_wdat.sv
 rtl/clb_mmu_resp.sv
+rtl/clb_mmu_regs_fault.sv
 rtl/clb_mmu_regs.sv
 rtl/clb_mmu_top.sv

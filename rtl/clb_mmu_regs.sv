@@ -61,7 +61,6 @@ module clb_mmu_regs
   // Register fields not in the package
   localparam int SYNC_STATUS_ACTIVE = 0;
   localparam int SYNC_STATUS_PENDING = 1;
-  localparam int IRQ_STATUS_GLOBAL = MAX_CTX;
   localparam int INV_ADDR_LO_W = APB_DATA_W - PAGE_OFS_W;
   localparam int INV_ADDR_HI_W = VPN_W - INV_ADDR_LO_W;
   localparam int TTBR_HI_W = IPA_W - APB_DATA_W;
@@ -70,29 +69,12 @@ module clb_mmu_regs
   localparam int IPA_HI_W = IPA_W - APB_DATA_W;
   localparam int T0SZ_W = 6;
   localparam int SL0_W = 2;
-  localparam int LEVEL_W = 2;
-  localparam int FAULT_ID_W = 8;
-  localparam int FAULT_TYPE_W = 3;
   localparam int INV_KIND_W = 2;
 
   // Cycles after a generation flip before its drain status is trusted, so that a transaction taken in
   // the flip cycle is seen busy even where the busy flags are registered
   localparam int SETTLE_CYCLES = 2;
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-
-  typedef struct packed {
-    logic                     valid;
-    logic                     multi;
-    fault_e                   fault;
-    logic                     stage2;
-    logic [LEVEL_W-1:0]       level;
-    logic                     write;
-    logic                     s1walk;
-    logic [STREAM_W-1:0]      stream;
-    logic [FAULT_ID_W-1:0]    id;
-    logic [VA_W-1:0]          va;
-    logic [IPA_W-1:0]         ipa;
-  } record_t;
 
   // Selected register
   typedef enum logic [4:0] {
@@ -142,7 +124,9 @@ module clb_mmu_regs
   logic [APB_DATA_W-1:0]                  new_value;
   logic [APB_DATA_W-1:0]                  read_data;
   ctx_cfg_t                               sel_cfg;
-  record_t                                sel_rec;
+  logic [APB_DATA_W-1:0]                  rec_fsr;
+  logic [VA_W-1:0]                        rec_va;
+  logic [IPA_W-1:0]                       rec_ipa;
   logic                                   sel_ctx_ns;
   logic [CTX_W-1:0]                       stream_old_ctx;
   logic [CTX_W-1:0]                       stream_new_ctx;
@@ -156,6 +140,8 @@ module clb_mmu_regs
   logic                                   enable_r;
   logic                                   ar_after_aw_r;
   logic                                   gfault_irq_en_r;
+  logic                                   gfault_irq_en_nxt;
+  logic                                   ctrl_write;
   logic [NUM_STREAMS-1:0]                 stream_valid_r;
   logic [NUM_STREAMS-1:0]                 stream_valid_nxt;
   logic [NUM_STREAMS-1:0][CTX_W-1:0]      stream_ctx_r;
@@ -181,15 +167,10 @@ module clb_mmu_regs
   logic                                   drained;
 
   // Fault records and interrupt
-  record_t [NUM_REC-1:0]                  rec_r;
-  record_t [NUM_REC-1:0]                  rec_nxt;
-  logic [NUM_PORTS-1:0][REC_IDX_W-1:0]    fault_rec;
-  logic [NUM_PORTS-1:0]                   fault_take;
-  record_t [NUM_PORTS-1:0]                fault_fill;
   logic                                   rec_clear;
-  logic [NUM_REC-1:0]                     irq_pending_nxt;
+  logic [NUM_CTX-1:0]                     ctx_irq_en;
+  logic [NUM_CTX-1:0]                     ctx_irq_en_nxt;
   logic [MAX_CTX:0]                       irq_status;
-  logic                                   irq_r;
 
   // Merge the strobed bytes of a write into a register image
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_image,
@@ -280,21 +261,12 @@ module clb_mmu_regs
     end
   end
 
-  // Registers of the addressed context and record
+  // Registers of the addressed context
   always_comb begin
     sel_cfg = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (ctx_num == CTX_W'(c)) begin
         sel_cfg = ctx_cfg_r[c];
-      end
-    end
-  end
-
-  always_comb begin
-    sel_rec = '0;
-    for (int r = 0; r < NUM_REC; r++) begin
-      if (rec_num == REC_IDX_W'(r)) begin
-        sel_rec = rec_r[r];
       end
     end
   end
@@ -333,21 +305,11 @@ module clb_mmu_regs
       SEL_TTBR_HI: old_value = APB_DATA_W'(sel_cfg.ttbr[APB_DATA_W+:TTBR_HI_W]);
       SEL_VTTBR_LO: old_value = sel_cfg.vttbr[APB_DATA_W-1:0];
       SEL_VTTBR_HI: old_value = APB_DATA_W'(sel_cfg.vttbr[APB_DATA_W+:VTTBR_HI_W]);
-      SEL_FSR: begin
-        old_value[FSR_VALID]                  = sel_rec.valid;
-        old_value[FSR_MULTI]                  = sel_rec.multi;
-        old_value[FSR_TYPE_LO+:FAULT_TYPE_W]  = sel_rec.fault;
-        old_value[FSR_STAGE2]                 = sel_rec.stage2;
-        old_value[FSR_LEVEL_LO+:LEVEL_W]      = sel_rec.level;
-        old_value[FSR_WRITE]                  = sel_rec.write;
-        old_value[FSR_S1WALK]                 = sel_rec.s1walk;
-        old_value[FSR_STREAM_LO+:STREAM_W]    = sel_rec.stream;
-        old_value[FSR_ID_LO+:FAULT_ID_W]      = sel_rec.id;
-      end
-      SEL_VA_LO: old_value = sel_rec.va[APB_DATA_W-1:0];
-      SEL_VA_HI: old_value = APB_DATA_W'(sel_rec.va[APB_DATA_W+:VA_HI_W]);
-      SEL_IPA_LO: old_value = sel_rec.ipa[APB_DATA_W-1:0];
-      SEL_IPA_HI: old_value = APB_DATA_W'(sel_rec.ipa[APB_DATA_W+:IPA_HI_W]);
+      SEL_FSR: old_value = rec_fsr;
+      SEL_VA_LO: old_value = rec_va[APB_DATA_W-1:0];
+      SEL_VA_HI: old_value = APB_DATA_W'(rec_va[APB_DATA_W+:VA_HI_W]);
+      SEL_IPA_LO: old_value = rec_ipa[APB_DATA_W-1:0];
+      SEL_IPA_HI: old_value = APB_DATA_W'(rec_ipa[APB_DATA_W+:IPA_HI_W]);
       default: old_value = '0;
     endcase
   end
@@ -407,12 +369,15 @@ module clb_mmu_regs
   assign o_pslverr = i_rst_n && access && err_r;
 
   // Control register
+  assign ctrl_write        = write_ok && (sel == SEL_CTRL);
+  assign gfault_irq_en_nxt = ctrl_write ? new_value[CTRL_GFAULT_IRQ_EN] : gfault_irq_en_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r        <= 1'b0;
       ar_after_aw_r   <= 1'b0;
       gfault_irq_en_r <= 1'b0;
-    end else if (write_ok && (sel == SEL_CTRL)) begin
+    end else if (ctrl_write) begin
       enable_r        <= new_value[CTRL_ENABLE];
       ar_after_aw_r   <= new_value[CTRL_AR_AFTER_AW];
       gfault_irq_en_r <= new_value[CTRL_GFAULT_IRQ_EN];
@@ -547,81 +512,36 @@ module clb_mmu_regs
 
   assign o_gen = gen_r;
 
-  // Route each fault report to its record
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      fault_rec[p]  = i_fault[p].global_rec ? REC_IDX_W'(REC_GLOBAL) : REC_IDX_W'(i_fault[p].ctx);
-      fault_take[p] = i_fault_valid[p] && (i_fault[p].global_rec || (32'(i_fault[p].ctx) < NUM_CTX));
-      fault_fill[p].valid  = 1'b1;
-      fault_fill[p].multi  = 1'b0;
-      fault_fill[p].fault  = i_fault[p].fault;
-      fault_fill[p].stage2 = i_fault[p].stage2;
-      fault_fill[p].level  = i_fault[p].level;
-      fault_fill[p].write  = i_fault[p].write;
-      fault_fill[p].s1walk = i_fault[p].s1walk;
-      fault_fill[p].stream = i_fault[p].stream;
-      fault_fill[p].id     = i_fault[p].id;
-      fault_fill[p].va     = i_fault[p].va;
-      fault_fill[p].ipa    = i_fault[p].ipa;
-    end
-  end
-
-  // Capture the first fault, mark later ones; the lower port (AR) goes first in a shared cycle, and
-  // a fault in the cycle of a clear starts a new record
+  // Fault records and interrupt
   assign rec_clear = write_ok && (sel == SEL_FSR) && new_value[FSR_VALID] && i_pstrb[0];
 
   always_comb begin
-    rec_nxt = rec_r;
-    for (int r = 0; r < NUM_REC; r++) begin
-      if (rec_clear && (rec_num == REC_IDX_W'(r))) begin
-        rec_nxt[r] = '0;
-      end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (fault_take[p] && (fault_rec[p] == REC_IDX_W'(r))) begin
-          if (rec_nxt[r].valid) begin
-            rec_nxt[r].multi = 1'b1;
-          end else begin
-            rec_nxt[r] = fault_fill[p];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_r <= '0;
-    end else begin
-      rec_r <= rec_nxt;
-    end
-  end
-
-  // Interrupt status, with o_irq registered from the next state so that it matches IRQ_STATUS
-  always_comb begin
-    irq_status = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      irq_status[c] = rec_r[c].valid && ctx_cfg_r[c].irq_en;
-    end
-    irq_status[IRQ_STATUS_GLOBAL] = rec_r[REC_GLOBAL].valid && gfault_irq_en_r;
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      irq_pending_nxt[c] = rec_nxt[c].valid && ctx_cfg_nxt[c].irq_en;
-    end
-    irq_pending_nxt[REC_GLOBAL] = rec_nxt[REC_GLOBAL].valid
-                               && ((write_ok && (sel == SEL_CTRL)) ? new_value[CTRL_GFAULT_IRQ_EN] : gfault_irq_en_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_r <= 1'b0;
-    end else begin
-      irq_r <= |irq_pending_nxt;
+      ctx_irq_en[c]     = ctx_cfg_r[c].irq_en;
+      ctx_irq_en_nxt[c] = ctx_cfg_nxt[c].irq_en;
     end
   end
 
-  assign o_irq = irq_r;
+  clb_mmu_regs_fault #(
+    .NUM_CTX(NUM_CTX),
+    .NUM_PORTS(NUM_PORTS)
+  ) u_fault (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_fault_valid(i_fault_valid),
+    .i_fault(i_fault),
+    .i_rec_num(rec_num),
+    .i_clear(rec_clear),
+    .o_fsr(rec_fsr),
+    .o_va(rec_va),
+    .o_ipa(rec_ipa),
+    .i_ctx_irq_en(ctx_irq_en),
+    .i_ctx_irq_en_nxt(ctx_irq_en_nxt),
+    .i_gfault_irq_en(gfault_irq_en_r),
+    .i_gfault_irq_en_nxt(gfault_irq_en_nxt),
+    .o_irq_status(irq_status),
+    .o_irq(o_irq)
+  );
 
   // Address and protection bits outside every register
   logic unused_in;
@@ -634,25 +554,12 @@ module clb_mmu_regs
     else $fatal(1, "NUM_CTX must be 1 to MAX_CTX");
   end
 
-  // Valid and MULTI bits of every record
-  logic [NUM_REC-1:0] rec_valid;
-  logic [NUM_REC-1:0] rec_multi;
-
-  always_comb begin
-    for (int r = 0; r < NUM_REC; r++) begin
-      rec_valid[r] = rec_r[r].valid;
-      rec_multi[r] = rec_r[r].multi;
-    end
-  end
-
   access_after_setup_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_rst_n && access) |-> $past(setup));
   access_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access |-> $stable(i_paddr) && $stable(i_pwrite) && $stable(i_pprot));
   write_data_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access && i_pwrite |-> $stable(i_pwdata) && $stable(i_pstrb));
-  irq_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_irq == (|irq_status));
   inv_pulse_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_inv_valid |=> !o_inv_valid);
   inv_page_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -663,8 +570,6 @@ module clb_mmu_regs
     $past(i_rst_n) && (gen_r != $past(gen_r)) |-> $past(sync_write || (pending_r && drained)));
   sync_done_drained_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && $fell(active_r) |-> $past(!old_gen_busy && !pending_r && !sync_write));
-  multi_needs_valid_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rec_multi & ~rec_valid) == '0);
   refused_write_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pslverr |-> !write_ok);
   refused_no_change_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
