@@ -34,9 +34,12 @@ OLD=$old NEW=$new awk -v want="$line" '
 }
 packages=$(grep -l '^package' "$root"/rtl/*_pkg.sv | tr '\n' ' ')
 
+# Read the units that the module instantiates from the other RTL files
+others=$(grep -L '^package' "$root"/rtl/*.sv | grep -v "/$file\$" | tr '\n' ' ')
+
 # Prove the copy equal to the original
 cat >"$out/equiv.ys" <<SCRIPT
-read_slang -D SYNTHESIS $packages $out/gold.sv $out/gate.sv --top $module --top ${module}_mut
+read_slang -D SYNTHESIS $packages $others $out/gold.sv $out/gate.sv --top $module --top ${module}_mut
 proc
 opt_clean
 rename $module gold
