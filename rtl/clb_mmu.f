@@ -6,6 +6,8 @@ rtl/clb_mmu_tlb.sv
 rtl/clb_mmu_wcache.sv
 rtl/clb_mmu_ptw_rr.sv
 rtl/clb_mmu_ptw_cfg.sv
+rtl/clb_mmu_ptw_step.sv
+rtl/clb_mmu_ptw_fill.sv
 rtl/clb_mmu_ptw_slot.sv
 rtl/clb_mmu_ptw.sv
 rtl/clb_mmu_req_idt.sv
