@@ -60,9 +60,6 @@ module clb_mmu_ptw
 
   localparam int SLOT_W = WALK_ID_W;
   localparam int NUM_GEN = 2;
-  localparam int SZ_CALC_W = 7;
-  localparam int COUNT_W = $clog2(NUM_WALK + 1);
-  localparam int PF_DEPTH = NUM_WALK;
 
   // Register of one context, zero past NUM_CTX
   function automatic ctx_cfg_t cfg_of(input ctx_cfg_t [NUM_CTX-1:0] cfg, input logic [CTX_W-1:0] ctx);
@@ -113,7 +110,6 @@ module clb_mmu_ptw
   logic [NUM_WALK-1:0]                   free_vec;
   logic [NUM_WALK-1:0]                   free_first;
   logic [SLOT_W-1:0]                     free_idx;
-  logic [COUNT_W-1:0]                    free_count;
   walk_req_t                             acc_req;
   ctx_cfg_t [NUM_PORTS-1:0]              port_cfg;
   ctx_cfg_t                              acc_cfg;
@@ -121,36 +117,13 @@ module clb_mmu_ptw
   logic [NUM_WALK-1:0]                   acc_join_vec;
   logic                                  demand_start;
 
-  // Prefetch pipeline: range check, TLB probe, start
-  logic                                  pf1_valid_r;
-  logic [CTX_W-1:0]                      pf1_ctx_r;
-  logic [VPN_W-1:0]                      pf1_vpn_r;
-  ctx_cfg_t                              pf1_cfg;
-  logic [SZ_CALC_W-1:0]                  pf1_page_bits;
-  logic [VPN_W-1:0]                      pf1_low;
-  logic                                  pf1_in_range;
-  logic                                  pf2_valid_r;
-  logic [CTX_W-1:0]                      pf2_ctx_r;
-  logic [VPN_W-1:0]                      pf2_vpn_r;
-  logic                                  pf2_dup;
-  logic                                  pf_push;
-  logic                                  pf_pop;
-  logic [PF_DEPTH-1:0]                   pf_valid_r;
-  logic [PF_DEPTH-1:0][CTX_W-1:0]        pf_ctx_r;
-  logic [PF_DEPTH-1:0][VPN_W-1:0]        pf_vpn_r;
-  logic [PF_DEPTH-1:0]                   pf_valid_nxt;
-  logic [PF_DEPTH-1:0][CTX_W-1:0]        pf_ctx_nxt;
-  logic [PF_DEPTH-1:0][VPN_W-1:0]        pf_vpn_nxt;
-  logic [PF_DEPTH-1:0]                   pf_insert;
-  logic                                  pf3_valid_r;
-  logic [CTX_W-1:0]                      pf3_ctx_r;
-  logic [VPN_W-1:0]                      pf3_vpn_r;
-  ctx_cfg_t                              pf3_cfg;
-  logic                                  pf3_walking;
-  logic [NUM_PORTS-1:0]                  pf3_port_match;
-  logic                                  pf3_same_demand;
+  // Prefetch
+  logic [CTX_W-1:0]                      pf_check_ctx;
   logic                                  pf_start;
   logic [NUM_WALK-1:0]                   pf_pick;
+  logic [CTX_W-1:0]                      pf_ctx;
+  logic [VPN_W-1:0]                      pf_vpn;
+  ctx_cfg_t                              pf_cfg;
 
   // Walk cache lookup port
   logic                                  lookup_valid;
@@ -162,18 +135,9 @@ module clb_mmu_ptw
   logic [WC_LOOKUP_LAT-1:0][SLOT_W-1:0]  wc_pipe_slot_r;
 
   // Walk port
-  logic                                  ar_free;
-  logic                                  read_valid;
   logic [NUM_WALK-1:0]                   read_grant;
-  logic                                  ar_valid_r;
-  logic [SLOT_W-1:0]                     ar_id_r;
-  logic [PA_W-1:0]                       ar_addr_r;
-  logic                                  ar_ns_r;
-  logic                                  rready_r;
-  logic                                  r_valid_r;
-  logic [SLOT_W-1:0]                     r_id_r;
-  logic [WALK_DATA_W-1:0]                r_data_r;
-  logic                                  r_err_r;
+  logic [WALK_DATA_W-1:0]                r_data;
+  logic                                  r_err;
 
   // Walk cache fill port
   logic                                  fill_valid;
@@ -210,13 +174,6 @@ module clb_mmu_ptw
   assign free_vec   = ~slot_busy;
   assign free_first = free_vec & (~free_vec + 1'b1);
   assign free_idx   = SLOT_W'(onehot_encode(onehot_vec_t'(free_first)));
-
-  always_comb begin
-    free_count = '0;
-    for (int s = 0; s < NUM_WALK; s++) begin
-      free_count = free_count + COUNT_W'(free_vec[s]);
-    end
-  end
 
   // Serve demand requests ahead of hints
   always_comb begin
@@ -262,117 +219,37 @@ module clb_mmu_ptw
   assign demand_start = acc_demand && !(|acc_join_vec);
   assign slot_join    = acc_demand ? acc_join_vec : '0;
 
-  // Take the next page of every accepted request of a prefetching context
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pf1_valid_r <= 1'b0;
-      pf2_valid_r <= 1'b0;
-      pf3_valid_r <= 1'b0;
-    end else begin
-      pf1_valid_r <= port_valid && acc_cfg.pf_en;
-      pf2_valid_r <= pf1_valid_r && pf1_in_range;
-      pf3_valid_r <= pf_pop;
-    end
-  end
+  // Prefetch the next page of the accepted requests
+  clb_mmu_ptw_prefetch #(
+    .NUM_WALK(NUM_WALK),
+    .NUM_PORTS(NUM_PORTS)
+  ) u_prefetch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_accept(port_valid),
+    .i_accept_pf_en(acc_cfg.pf_en),
+    .i_accept_ctx(acc_req.ctx),
+    .i_accept_vpn(acc_req.vpn),
+    .o_check_ctx(pf_check_ctx),
+    .i_check_cfg(cfg_of(i_ctx_cfg, pf_check_ctx)),
+    .i_slot_free(free_vec),
+    .i_slot_live(slot_live),
+    .i_slot_ctx(slot_ctx),
+    .i_slot_vpn(slot_vpn),
+    .i_port_req(i_walk_req),
+    .i_port_grant(port_grant),
+    .i_demand_start(demand_start),
+    .o_probe_valid(o_probe_valid),
+    .o_probe_ctx(o_probe_ctx),
+    .o_probe_vpn(o_probe_vpn),
+    .i_probe_hit(i_probe_hit),
+    .o_start(pf_start),
+    .o_pick(pf_pick),
+    .o_ctx(pf_ctx),
+    .o_vpn(pf_vpn)
+  );
 
-  always_ff @(posedge i_clk) begin
-    pf1_ctx_r <= acc_req.ctx;
-    pf1_vpn_r <= acc_req.vpn;
-    pf2_ctx_r <= pf1_ctx_r;
-    pf2_vpn_r <= pf1_vpn_r + 1'b1;
-    pf3_ctx_r <= pf_ctx_r[0];
-    pf3_vpn_r <= pf_vpn_r[0];
-  end
-
-  // Keep the next page inside the context's input range
-  always_comb begin
-    pf1_cfg = cfg_of(i_ctx_cfg, pf1_ctx_r);
-    if (pf1_cfg.s1_en) begin
-      pf1_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(clamp_size_field(pf1_cfg.t0sz, T0SZ_MIN, T0SZ_MAX));
-    end else if (pf1_cfg.s2_en) begin
-      pf1_page_bits = SZ_CALC_W'(VA_W + 16 - PAGE_OFS_W) - SZ_CALC_W'(clamp_size_field(pf1_cfg.vt0sz, VT0SZ_MIN, VT0SZ_MAX));
-    end else begin
-      pf1_page_bits = SZ_CALC_W'(PPN_W);
-    end
-    pf1_low      = ~({VPN_W{1'b1}} << pf1_page_bits);
-    pf1_in_range = ((pf1_vpn_r & ~pf1_low) == '0) && ((pf1_vpn_r & pf1_low) != pf1_low);
-  end
-
-  // Skip a page that already waits for a probe
-  always_comb begin
-    pf2_dup = pf3_valid_r && (pf3_ctx_r == pf2_ctx_r) && (pf3_vpn_r == pf2_vpn_r);
-    for (int i = 0; i < PF_DEPTH; i++) begin
-      pf2_dup = pf2_dup || (pf_valid_r[i] && (pf_ctx_r[i] == pf2_ctx_r) && (pf_vpn_r[i] == pf2_vpn_r));
-    end
-  end
-
-  assign pf_push = pf2_valid_r && !pf2_dup;
-
-  // Hold prefetch pages until two slots are free, counting the one that the page in the start stage
-  // may take, since they come in bursts when every slot is busy with the demand walks of the same
-  // page crossings; the oldest page is dropped on overflow
-  assign pf_pop = pf_valid_r[0] && (free_count >= COUNT_W'(2) + COUNT_W'(pf3_valid_r));
-
-  always_comb begin
-    pf_valid_nxt = pf_valid_r;
-    pf_ctx_nxt   = pf_ctx_r;
-    pf_vpn_nxt   = pf_vpn_r;
-    if (pf_pop || (pf_push && pf_valid_r[PF_DEPTH-1])) begin
-      pf_valid_nxt = pf_valid_r >> 1;
-      pf_ctx_nxt   = pf_ctx_r >> CTX_W;
-      pf_vpn_nxt   = pf_vpn_r >> VPN_W;
-    end
-    pf_insert = pf_push ? (~pf_valid_nxt & (pf_valid_nxt + 1'b1)) : '0;
-    for (int i = 0; i < PF_DEPTH; i++) begin
-      if (pf_insert[i]) begin
-        pf_valid_nxt[i] = 1'b1;
-        pf_ctx_nxt[i]   = pf2_ctx_r;
-        pf_vpn_nxt[i]   = pf2_vpn_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pf_valid_r <= '0;
-    end else begin
-      pf_valid_r <= pf_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pf_ctx_r <= pf_ctx_nxt;
-    pf_vpn_r <= pf_vpn_nxt;
-  end
-
-  // Probe the TLB for the oldest page
-  assign o_probe_valid = pf_pop;
-  assign o_probe_ctx   = pf_ctx_r[0];
-  assign o_probe_vpn   = pf_vpn_r[0];
-
-  // Compare each port with the prefetch page ahead of the grant, to keep it off the start path
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      pf3_port_match[p] = (i_walk_req[p].ctx == pf3_ctx_r) && (i_walk_req[p].vpn == pf3_vpn_r);
-    end
-  end
-
-  // Start a prefetch walk only with another slot left free for demand walks
-  always_comb begin
-    pf3_walking = 1'b0;
-    pf_pick     = '0;
-    for (int s = 0; s < NUM_WALK; s++) begin
-      pf3_walking = pf3_walking || (slot_live[s] && (slot_ctx[s] == pf3_ctx_r) && (slot_vpn[s] == pf3_vpn_r));
-      if (free_vec[s]) begin
-        pf_pick = NUM_WALK'(1) << s;
-      end
-    end
-    pf3_same_demand = demand_start && (|(port_grant & pf3_port_match));
-    pf_start        = pf3_valid_r && !i_probe_hit && !pf3_walking && !pf3_same_demand &&
-                      (free_count >= COUNT_W'(2 + 32'(demand_start)));
-  end
-
-  assign pf3_cfg       = cfg_of(i_ctx_cfg, pf3_ctx_r);
+  assign pf_cfg        = cfg_of(i_ctx_cfg, pf_ctx);
   assign slot_start_pf = pf_start ? pf_pick : '0;
   assign slot_start    = (demand_start ? free_first : '0) | slot_start_pf;
 
@@ -388,10 +265,10 @@ module clb_mmu_ptw
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_start(slot_start[s]),
-      .i_start_ctx(slot_src_pf[s] ? pf3_ctx_r : acc_req.ctx),
-      .i_start_vpn(slot_src_pf[s] ? pf3_vpn_r : acc_req.vpn),
+      .i_start_ctx(slot_src_pf[s] ? pf_ctx : acc_req.ctx),
+      .i_start_vpn(slot_src_pf[s] ? pf_vpn : acc_req.vpn),
       .i_start_demand(!slot_src_pf[s]),
-      .i_start_cfg(slot_src_pf[s] ? pf3_cfg : acc_cfg),
+      .i_start_cfg(slot_src_pf[s] ? pf_cfg : acc_cfg),
       .i_start_gen(i_gen),
       .i_join(slot_join[s]),
       .i_inv_valid(i_inv_valid),
@@ -413,8 +290,8 @@ module clb_mmu_ptw
       .o_read_ns(slot_read_ns[s]),
       .i_read_grant(read_grant[s]),
       .i_read_valid(slot_read_valid[s]),
-      .i_read_data(r_data_r),
-      .i_read_err(r_err_r),
+      .i_read_data(r_data),
+      .i_read_err(r_err),
       .o_fill_req(slot_fill_req[s]),
       .o_fill(slot_fill[s]),
       .i_fill_grant(fill_grant[s]),
@@ -466,74 +343,31 @@ module clb_mmu_ptw
     end
   end
 
-  // Share the walk port AR, registered
-  assign ar_free = !ar_valid_r || i_walk_arready;
-
-  clb_mmu_ptw_rr #(
-    .NUM(NUM_WALK)
-  ) u_read_rr (
+  // Share the walk port
+  clb_mmu_ptw_port #(
+    .NUM_WALK(NUM_WALK)
+  ) u_port (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_req(slot_read_req & {NUM_WALK{ar_free}}),
-    .o_valid(read_valid),
-    .o_grant(read_grant)
+    .i_read_req(slot_read_req),
+    .i_read_addr(slot_read_addr),
+    .i_read_ns(slot_read_ns),
+    .o_read_grant(read_grant),
+    .o_read_valid(slot_read_valid),
+    .o_read_data(r_data),
+    .o_read_err(r_err),
+    .o_walk_arvalid(o_walk_arvalid),
+    .i_walk_arready(i_walk_arready),
+    .o_walk_arid(o_walk_arid),
+    .o_walk_araddr(o_walk_araddr),
+    .o_walk_arprot(o_walk_arprot),
+    .i_walk_rvalid(i_walk_rvalid),
+    .o_walk_rready(o_walk_rready),
+    .i_walk_rid(i_walk_rid),
+    .i_walk_rdata(i_walk_rdata),
+    .i_walk_rresp(i_walk_rresp),
+    .i_walk_rlast(i_walk_rlast)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-    end else if (read_valid) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_walk_arready) begin
-      ar_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_valid) begin
-      ar_id_r   <= SLOT_W'(onehot_encode(onehot_vec_t'(read_grant)));
-      ar_addr_r <= '0;
-      ar_ns_r   <= 1'b0;
-      for (int s = 0; s < NUM_WALK; s++) begin
-        if (read_grant[s]) begin
-          ar_addr_r <= slot_read_addr[s];
-          ar_ns_r   <= slot_read_ns[s];
-        end
-      end
-    end
-  end
-
-  assign o_walk_arvalid = ar_valid_r;
-  assign o_walk_arid    = ar_id_r;
-  assign o_walk_araddr  = ar_addr_r;
-  assign o_walk_arprot  = {1'b0, ar_ns_r, 1'b1};
-
-  // Register every R beat; each slot has at most one read outstanding, so R is never stalled
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rready_r  <= 1'b0;
-      r_valid_r <= 1'b0;
-    end else begin
-      rready_r  <= 1'b1;
-      r_valid_r <= i_walk_rvalid && rready_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_walk_rvalid && rready_r) begin
-      r_id_r   <= i_walk_rid;
-      r_data_r <= i_walk_rdata;
-      r_err_r  <= i_walk_rresp[1];
-    end
-  end
-
-  assign o_walk_rready = rready_r;
-
-  always_comb begin
-    for (int s = 0; s < NUM_WALK; s++) begin
-      slot_read_valid[s] = r_valid_r && (r_id_r == SLOT_W'(s));
-    end
-  end
 
   // Share the walk cache fill port
   clb_mmu_ptw_rr #(
@@ -633,7 +467,7 @@ module clb_mmu_ptw
     end
   end
 
-  assign unused_walk = ^{i_wc_result_valid, i_walk_rlast, i_walk_rresp[0], pf1_cfg};
+  assign unused_walk = i_wc_result_valid;
 
 `ifndef SYNTHESIS
   // The slot number fits ARID, and the prefetch pipeline expects a one-cycle probe
@@ -723,21 +557,8 @@ module clb_mmu_ptw
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !dup_join);
   wc_result_timing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wc_result_valid == wc_pipe_valid_r[WC_LOOKUP_LAT-1]);
-  ar_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_walk_arvalid && !i_walk_arready) |=> (o_walk_arvalid && $stable(
-    {o_walk_arid, o_walk_araddr, o_walk_arprot}
-  )));
-  ar_slot_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_arvalid |-> (32'(o_walk_arid) < NUM_WALK));
-  r_single_beat_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_rvalid |-> i_walk_rlast);
-  r_slot_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_rvalid |-> (32'(i_walk_rid) < NUM_WALK));
   done_slot_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> (32'(o_done_slot) < NUM_WALK));
-  prefetch_queue_packed_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((pf_valid_r + 1'b1) & pf_valid_r) == '0);
   prefetch_leaves_slot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_only < NUM_WALK);
   fill_no_fault_a :
