@@ -269,9 +269,9 @@ pending reads are not in it. `make model` was not run again after the tracker sp
 - The MMU's one-context-per-stream read bandwidth misses 95% on one of four listed seeds
   (`mmu_perf_read_bw_ctx8`, seed 186, 92.6%, listed as `known-fail`). Demand walks keep the four walk
   slots busy about half the time, so the prefetch cannot get ahead.
-- The MMU files `clb_mmu_req.sv` (991 lines), `clb_mmu_ptw_slot.sv`, `clb_mmu_ptw.sv` and
-  `clb_mmu_regs.sv` (about 690 to 770 lines) are longer than the 600 lines after which a file is
-  usually split, though about 40% of each is declarations and assertions.
+- The MMU files `clb_mmu_req.sv` (991 lines), `clb_mmu_regs.sv` (about 690 lines) and
+  `clb_mmu_ptw_slot.sv` (617 lines) are longer than the 600 lines after which a file is usually
+  split, though about 40% of each is declarations and assertions.
 - In the MMU's formal build (four AW queue entries), an AW stream that always hits reaches 0.8 bursts
   a cycle, because a write stays in its queue until its AW is first presented. The large and small
   builds run at one a cycle.
