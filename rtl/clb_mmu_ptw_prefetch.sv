@@ -74,7 +74,7 @@ module clb_mmu_ptw_prefetch
   logic [NUM_PORTS-1:0]           pf3_port_match;
   logic                           pf3_same_demand;
 
-  logic                           unused_cfg;
+  logic                           unused_fields;
 
   // Count the free slots
   always_comb begin
@@ -198,8 +198,8 @@ module clb_mmu_ptw_prefetch
   assign o_ctx = pf3_ctx_r;
   assign o_vpn = pf3_vpn_r;
 
-  // Configuration fields that the range check ignores
-  assign unused_cfg = ^{i_check_cfg, i_port_req};
+  // Fields of the context and request words left unread
+  assign unused_fields = ^{i_check_cfg, i_port_req};
 
 `ifndef SYNTHESIS
   prefetch_queue_packed_a :

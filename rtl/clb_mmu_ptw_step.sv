@@ -122,7 +122,7 @@ module clb_mmu_ptw_step
   assign o_block       = o_oa & ~desc_mask;
   assign o_s1_leaf_ppn = (o_oa & ~desc_mask) | (i_vpn[PPN_W-1:0] & desc_mask);
 
-  // Rank the faults of a descriptor, a table needing no access flag
+  // Rank the faults of a descriptor, where a table has no access flag
   always_comb begin
     if (i_err) begin
       o_fault = FAULT_EXTERNAL;
