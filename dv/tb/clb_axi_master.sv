@@ -2,6 +2,9 @@
 
 module clb_axi_master #(
   parameter int DATA_W = 256,
+  parameter int ADDR_W = 40,
+  parameter int ID_W = 8,
+  parameter bit READ_HANDLES = 1,
   localparam int STRB_W = DATA_W / 8
 ) (
   input  logic              i_clk,
@@ -9,8 +12,8 @@ module clb_axi_master #(
 
   output logic              o_awvalid,
   input  logic              i_awready,
-  output logic [7:0]        o_awid,
-  output logic [39:0]       o_awaddr,
+  output logic [ID_W-1:0]   o_awid,
+  output logic [ADDR_W-1:0] o_awaddr,
   output logic [7:0]        o_awlen,
   output logic [2:0]        o_awsize,
   output logic [1:0]        o_awburst,
@@ -28,8 +31,8 @@ module clb_axi_master #(
 
   output logic              o_arvalid,
   input  logic              i_arready,
-  output logic [7:0]        o_arid,
-  output logic [39:0]       o_araddr,
+  output logic [ID_W-1:0]   o_arid,
+  output logic [ADDR_W-1:0] o_araddr,
   output logic [7:0]        o_arlen,
   output logic [2:0]        o_arsize,
   output logic [1:0]        o_arburst,
@@ -38,7 +41,7 @@ module clb_axi_master #(
 
   input  logic              i_rvalid,
   output logic              o_rready,
-  input  logic [7:0]        i_rid,
+  input  logic [ID_W-1:0]   i_rid,
   input  logic              i_rlast
 );
 
@@ -47,14 +50,14 @@ module clb_axi_master #(
   localparam int WAIT_LATER = -2;
 
   typedef struct {
-    logic [7:0]  id;
-    logic [39:0] addr;
-    logic [7:0]  len;
-    logic [2:0]  size;
-    logic [1:0]  burst;
-    logic [2:0]  prot;
-    logic [5:0]  user;
-    int unsigned seq;
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0]        len;
+    logic [2:0]        size;
+    logic [1:0]        burst;
+    logic [2:0]        prot;
+    logic [5:0]        user;
+    int unsigned       seq;
   } addr_beat_t;
 
   typedef struct {
@@ -74,17 +77,24 @@ module clb_axi_master #(
   int ar_gap;
   int r_backpressure;
   int b_backpressure;
+
+  // Holds and early W. The bridge's tests stop W with w_hold and the MMU's tests with hold_w.
+  bit hold_ar;
+  bit hold_aw;
+  bit hold_w;
   bit w_hold;
+  bit w_early;
 
   int unsigned write_seq;
   int unsigned aw_shown;
   int unsigned aw_done;
+  int unsigned aw_accepted;
 
   // Read handles count reads in push order; ar_order holds the accepted ones per ID
   int unsigned read_seq;
   int unsigned ar_done;
   int          last_read;
-  int          ar_order[bit [7:0]][$];
+  int          ar_order[bit [ID_W-1:0]][$];
   bit          read_done[int];
   int          write_wait[int unsigned];
 
@@ -94,17 +104,22 @@ module clb_axi_master #(
     ar_gap = 0;
     r_backpressure = 0;
     b_backpressure = 0;
+    hold_ar = 0;
+    hold_aw = 0;
+    hold_w = 0;
     w_hold = 0;
+    w_early = 0;
     write_seq = 0;
     aw_shown = 0;
     aw_done = 0;
+    aw_accepted = 0;
     read_seq = 0;
     ar_done = 0;
     last_read = WAIT_NONE;
   end
 
   // Queue one write burst; its W beats follow its AW, and the R data of read wait_read when one is given
-  task automatic push_write(input logic [7:0] id, input logic [39:0] addr, input logic [7:0] len,
+  task automatic push_write(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
                             input logic [2:0] size, input logic [1:0] burst, input logic [2:0] prot,
                             input logic [5:0] user, input logic [DATA_W-1:0] data[$],
                             input logic [STRB_W-1:0] strb[$], input int wait_read = WAIT_NONE);
@@ -130,7 +145,7 @@ module clb_axi_master #(
     write_seq++;
   endtask
 
-  task automatic push_read(input logic [7:0] id, input logic [39:0] addr, input logic [7:0] len,
+  task automatic push_read(input logic [ID_W-1:0] id, input logic [ADDR_W-1:0] addr, input logic [7:0] len,
                            input logic [2:0] size, input logic [1:0] burst, input logic [2:0] prot,
                            input logic [5:0] user);
     addr_beat_t a;
@@ -189,14 +204,14 @@ module clb_axi_master #(
   endfunction
 
   function automatic bit busy();
-    return aw_q.size() != 0 || ar_q.size() != 0 || w_q.size() != 0;
+    return aw_q.size() != 0 || ar_q.size() != 0 || w_q.size() != 0 || o_awvalid || o_arvalid || o_wvalid;
   endfunction
 
   function automatic bit roll(int pct);
     return ($urandom % 100) < pct;
   endfunction
 
-  // AW and W channels; W runs alongside or behind its AW
+  // AW and W channels; W follows its AW unless w_early is set
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_awvalid <= 1'b0;
@@ -207,10 +222,11 @@ module clb_axi_master #(
       valid = o_awvalid;
       if (o_awvalid && i_awready) begin
         aw_done = aw_q[0].seq + 1;
+        aw_accepted++;
         void'(aw_q.pop_front());
         valid = 1'b0;
       end
-      if (!valid && aw_q.size() != 0 && !roll(aw_gap)) begin
+      if (!valid && aw_q.size() != 0 && !hold_aw && !roll(aw_gap)) begin
         valid = 1'b1;
         o_awid <= aw_q[0].id;
         o_awaddr <= aw_q[0].addr;
@@ -228,8 +244,8 @@ module clb_axi_master #(
         void'(w_q.pop_front());
         wvalid = 1'b0;
       end
-      if (!wvalid && w_q.size() != 0 && !w_hold && w_q[0].seq < aw_shown && w_released(w_q[0].seq) &&
-          !roll(w_gap)) begin
+      if (!wvalid && w_q.size() != 0 && !w_hold && !hold_w && (w_early || w_q[0].seq < aw_shown) &&
+          w_released(w_q[0].seq) && !roll(w_gap)) begin
         wvalid = 1'b1;
         o_wdata <= w_q[0].data;
         o_wstrb <= w_q[0].strb;
@@ -247,12 +263,12 @@ module clb_axi_master #(
       logic valid;
       valid = o_arvalid;
       if (o_arvalid && i_arready) begin
-        ar_order[o_arid].push_back(int'(ar_q[0].seq));
+        if (READ_HANDLES) ar_order[o_arid].push_back(int'(ar_q[0].seq));
         ar_done = ar_q[0].seq + 1;
         void'(ar_q.pop_front());
         valid = 1'b0;
       end
-      if (!valid && ar_q.size() != 0 && !roll(ar_gap)) begin
+      if (!valid && ar_q.size() != 0 && !hold_ar && !roll(ar_gap)) begin
         valid = 1'b1;
         o_arid <= ar_q[0].id;
         o_araddr <= ar_q[0].addr;
@@ -266,14 +282,8 @@ module clb_axi_master #(
     end
   end
 
-  // Retire a read at the last beat of its burst; data of one ID returns in AR order
-  always @(posedge i_clk) begin
-    if (i_rst_n && i_rvalid && o_rready && i_rlast && ar_order.exists(i_rid) && ar_order[i_rid].size() != 0)
-      read_done[ar_order[i_rid].pop_front()] = 1'b1;
-  end
-
-  // R and B back-pressure
-  always @(posedge i_clk) begin
+  // Draw R and B back-pressure
+  task automatic drive_ready();
     if (!i_rst_n) begin
       o_rready <= 1'b0;
       o_bready <= 1'b0;
@@ -281,6 +291,20 @@ module clb_axi_master #(
       o_rready <= !roll(r_backpressure);
       o_bready <= !roll(b_backpressure);
     end
+  endtask
+
+  // The simulator seeds each process's random numbers by its place in the module, so the back-pressure
+  // process is kept after the read retirement in both branches to keep every seed's traffic.
+  if (READ_HANDLES) begin : g_handles
+    // Retire a read at the last beat of its burst; data of one ID returns in AR order
+    always @(posedge i_clk) begin
+      if (i_rst_n && i_rvalid && o_rready && i_rlast && ar_order.exists(i_rid) && ar_order[i_rid].size() != 0)
+        read_done[ar_order[i_rid].pop_front()] = 1'b1;
+    end
+
+    always @(posedge i_clk) drive_ready();
+  end else begin : g_no_handles
+    always @(posedge i_clk) drive_ready();
   end
 
 endmodule
