@@ -1,6 +1,6 @@
 +incdir+dv/mmu
 dv/mmu/clb_mmu_ref_pkg.sv
-dv/mmu/clb_mmu_axi_master.sv
+dv/tb/clb_axi_master.sv
 dv/mmu/clb_mmu_axi_slave.sv
 dv/mmu/clb_mmu_walk_mem.sv
 dv/mmu/clb_mmu_hs_check.sv
