@@ -44,8 +44,17 @@ run_one() {
         return
       fi
       case "$test" in
-        mmu_chain*) run=("$sim_mmu_run" "$log" clb_mmu_chain_tb "$test" "$seed" "$randinit"
-                         rtl/clb.f:rtl/clb_mmu.f:dv/mmu/clb_mmu_chain_tb.f "${params[@]}") ;;
+        mmu_chain*)
+          # Fail when the chain's list has fallen behind the MMU's
+          local missing
+          missing=$(cat rtl/clb.f dv/mmu/clb_mmu_chain_tb.f | grep -vxF -f - rtl/clb_mmu.f | tr '\n' ' ')
+          if [ -n "$missing" ]; then
+            echo "RESULT $test $build $seed FAIL dv/mmu/clb_mmu_chain_tb.f misses $missing"
+            return
+          fi
+          run=("$sim_mmu_run" "$log" clb_mmu_chain_tb "$test" "$seed" "$randinit" rtl/clb.f:dv/mmu/clb_mmu_chain_tb.f
+               "${params[@]}")
+          ;;
         *) run=("$sim_mmu_run" "$log" clb_mmu_tb "$test" "$seed" "$randinit" rtl/clb_mmu.f:dv/mmu/clb_mmu_tb.f
                 "${params[@]}") ;;
       esac
