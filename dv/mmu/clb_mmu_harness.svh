@@ -335,7 +335,7 @@
     return error_count + downstream_errors() + u_walk.errors;
   endfunction
 
-  // Check the written words of the shared memory only where the downstream model writes there
+  // Written words of the shared memory, checked where the downstream model writes into it
   bit track_written;
 
   initial track_written = TRACK_WRITTEN;
