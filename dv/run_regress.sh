@@ -19,6 +19,9 @@ if [ -z "$runs" ]; then
   exit 1
 fi
 
+# Name every file of both tops once for the chain tests, which put the MMU above the bridge
+awk '!seen[$0]++' rtl/clb.f rtl/clb_mmu.f >"$out/chain_rtl.f"
+
 # Run one line of a list
 run_one() {
   set -- $1
@@ -44,17 +47,8 @@ run_one() {
         return
       fi
       case "$test" in
-        mmu_chain*)
-          # Fail when the chain's list has fallen behind the MMU's
-          local missing
-          missing=$(cat rtl/clb.f dv/mmu/clb_mmu_chain_tb.f | grep -vxF -f - rtl/clb_mmu.f | tr '\n' ' ')
-          if [ -n "$missing" ]; then
-            echo "RESULT $test $build $seed FAIL dv/mmu/clb_mmu_chain_tb.f misses $missing"
-            return
-          fi
-          run=("$sim_mmu_run" "$log" clb_mmu_chain_tb "$test" "$seed" "$randinit" rtl/clb.f:dv/mmu/clb_mmu_chain_tb.f
-               "${params[@]}")
-          ;;
+        mmu_chain*) run=("$sim_mmu_run" "$log" clb_mmu_chain_tb "$test" "$seed" "$randinit"
+                         "$out/chain_rtl.f:dv/mmu/clb_mmu_chain_tb.f" "${params[@]}") ;;
         *) run=("$sim_mmu_run" "$log" clb_mmu_tb "$test" "$seed" "$randinit" rtl/clb_mmu.f:dv/mmu/clb_mmu_tb.f
                 "${params[@]}") ;;
       esac
