@@ -86,6 +86,7 @@ module clb_home
     longint due;
     int     owed_id;
     int     trk;
+    bit     held;
   } pend_rsp_t;
 
   typedef struct {
@@ -175,6 +176,10 @@ module clb_home
   bit        verbose;
   bit        read_retry_pairs;
   forced_retry_t forced_q[$];
+  bit        rsp_credit_on_empty;
+  int        rsp_credit_delay;
+  int        comp_batch;
+  int        comp_hold_max;
 
   // Logs
   ack_rec_t   ack_log[$];
@@ -210,11 +215,13 @@ module clb_home
   bit            tx_fresh[3];
   int            rx_rsp_crd[RSP_LANES];
   int            rx_dat_crd;
+  int            rsp_empty_cycles;
   int            reset_cycles;
   int            stat_retries;
   int            stat_forced_full;
   int            stat_dual_rsp;
   int            stat_read_retry_pairs;
+  int            stat_comp_batches;
 
   // Injected responses, sent outside the bookkeeping of the home
   rxrsp_t        inject_q[$];
@@ -280,6 +287,19 @@ module clb_home
   // Let two read Retries share a cycle, the older on lane 0, as the interface allows
   function automatic void set_read_retry_pairs(bit on);
     read_retry_pairs = on;
+  endfunction
+
+  // Return a TXRSP credit only while the bridge holds none, delay cycles after it spent its last one
+  function automatic void set_txrsp_credit_on_empty(bit on, int delay);
+    rsp_credit_on_empty = on;
+    rsp_credit_delay = (delay < 0) ? 0 : delay;
+  endfunction
+
+  // Hold Comps until count of them are ready, then send them all in consecutive cycles. A Comp held
+  // for hold_max cycles is sent alone, so that a short tail of writes still completes.
+  function automatic void set_comp_batch(int count, int hold_max);
+    comp_batch = (count < 2) ? 0 : count;
+    comp_hold_max = (hold_max < 1) ? 1 : hold_max;
   endfunction
 
   function automatic void set_verbose(bit on);
@@ -420,6 +440,7 @@ module clb_home
     entry.due = due;
     entry.owed_id = owed_id;
     entry.trk = t;
+    entry.held = 0;
     rsp_q.push_back(entry);
   endfunction
 
@@ -448,6 +469,7 @@ module clb_home
     tx_fresh = '{0, 0, 0};
     rx_rsp_crd = '{0, 0};
     rx_dat_crd = 0;
+    rsp_empty_cycles = 0;
     inject_q.delete();
     inject_sent = inject_queued;
   endfunction
@@ -658,6 +680,10 @@ module clb_home
       trk[t].state = TRK_WR_COMPING;
       push_rsp(RSP_COMP, CLASS_WRITE, trk[t].req.txn_id, trk[t].dbid, trk[t].err,
                cycle + longint'(urange(comp_min, comp_max)), -1, t);
+      if (comp_batch > 0) begin
+        rsp_q[$].held = 1;
+        rsp_q[$].due = cycle + longint'(comp_hold_max);
+      end
     end
   endfunction
 
@@ -748,6 +774,22 @@ module clb_home
                  owed_q[i].trk);
       end
     end
+  endfunction
+
+  // Release the held Comps together once enough of them wait
+  function automatic void release_comps();
+    int held;
+    held = 0;
+    foreach (rsp_q[i]) if (rsp_q[i].held) held++;
+    if (comp_batch == 0 || held < comp_batch) return;
+    foreach (rsp_q[i]) begin
+      if (rsp_q[i].held) begin
+        rsp_q[i].held = 0;
+        rsp_q[i].due = cycle;
+      end
+    end
+    stat_comp_batches++;
+    if (verbose) $display("[home] %0d released %0d Comps", cycle, held);
   endfunction
 
   function automatic int find_owed(int id);
@@ -991,12 +1033,16 @@ module clb_home
       // Advance the home
       run_timers();
       serve_owed();
+      release_comps();
       send_responses(rsp_valid, rsp_flits, rsp_injected);
       send_read_data(dat_valid, dat_hdr, dat_data);
 
       // Return transmit credits, one a cycle per channel, up to the setting
+      if (tx_out[CH_RSP] == 0) rsp_empty_cycles++;
+      else rsp_empty_cycles = 0;
       for (int c = 0; c < 3; c++) begin
         lcrd[c] = (tx_out[c] < credit_cfg[c]);
+        if (c == CH_RSP && rsp_credit_on_empty) lcrd[c] = (tx_out[c] == 0) && (rsp_empty_cycles > rsp_credit_delay);
         if (lcrd[c]) tx_out[c]++;
         tx_fresh[c] = lcrd[c];
       end
@@ -1020,6 +1066,11 @@ module clb_home
     error_count = 0;
     inject_queued = 0;
     inject_sent = 0;
+    rsp_credit_on_empty = 0;
+    rsp_credit_delay = 0;
+    comp_batch = 0;
+    comp_hold_max = 1;
+    stat_comp_batches = 0;
     verbose = $test$plusargs("HOME_VERBOSE");
     reset_state();
     o_txreq_lcrd = 1'b0;
