@@ -192,6 +192,15 @@ Other features
      - ``test_b_order``, ``test_retry_order``, ``link_inorder_send``, ``link_retry_no_block``
    * - CompAck wait bound with failing lines of another chain finishing
      - ``link_ack_beside_failing``
+   * - Wait of a failing burst beside back-to-back CompAcks of other chains, in weak and strong mode,
+       with Comps returned singly or released in bursts, and with failing bursts of up to 256 beats
+     - ``test_fail_wait_beside_ack_stream``, ``test_fail_wait_beside_ack_stream_strong``,
+       ``test_fail_wait_comp_bursts``, ``test_fail_wait_long_burst``,
+       ``test_fail_wait_long_burst_strong``
+   * - Wait of a failing burst that fills the write trackers behind a write held by a late CreditGrant
+     - ``test_fail_wait_long_behind_elder``
+   * - CompAck wait with one TXRSP credit, returned when the bridge holds none
+     - ``test_ack_wait_credit_on_empty``
    * - Two read Retries in one cycle, the older on lane 0
      - ``cov_read_retry_same_cycle``
    * - Check of a pending read held while a commit stops reads
@@ -206,3 +215,43 @@ Other features
      - ``test_random_init``
    * - Latency and bandwidth targets
      - ``test_latency``, ``perf_read_bw``, ``perf_write_bw``, ``perf_duplex``
+
+Failing write waits
+-------------------
+
+The failing write wait tests keep four IDs writing at full rate for 4,000 cycles while failing bursts
+are sent on four IDs of their own, each only when its ID has no write outstanding. Half of the
+passing bursts are single beats, so that lines are split at full rate in both builds. A failing
+burst fails because its region refuses the master or because the region tag is below the write tag.
+Two of the four IDs follow each failing burst with a passing write, whose CompAck must come after the
+last W beat of the failing burst. The home returns Comps 0 to 2 cycles after the data (or holds them
+and releases 16 at a time in ``test_fail_wait_comp_bursts``) and returns a TXRSP credit only when
+the bridge holds none, so CompAcks wait back to back. In the small build four data flits a line
+limit writes to one line in four cycles, which the CompAcks keep up with, so there the credit is
+returned one cycle later. BREADY is held high.
+
+Each run prints the wait of every failing burst, from the later of its last W beat and the CompAck
+of the last older line of its chain to its B response, with the longest and the mean, and fails when
+a wait exceeds ``FW_WAIT_BOUND``, the bound that the interface specification gives for such a burst.
+A wait that never ends stops the run at the testbench watchdog. The CompAck wait of every passing
+line, from the later of its Comp and its elder's CompAck, is printed too, and
+``test_ack_wait_credit_on_empty`` (no failing bursts, no credit delay) checks it against
+``FW_ACK_BOUND``, the port bound of the specification for this home. Memory, B responses and
+CompAck order are checked by the reference model as in the other tests.
+
+The longest waits measured by ``make test`` on the listed seeds of each build are below, in cycles.
+The runs that exceed the bound are listed as ``known-fail`` in ``dv/tests/cases/fail_wait.list``
+with their reasons. In the large build the weak-mode failing bursts
+finish only after the passing traffic stops, so their waits are the length of the run.
+
+=========================================== ============= ============= =============
+Test                                        Measures      Large         Small
+=========================================== ============= ============= =============
+``test_fail_wait_beside_ack_stream``        failing burst 4131, 4121    127, 228
+``test_fail_wait_beside_ack_stream_strong`` failing burst 5, 5          5, 5
+``test_fail_wait_comp_bursts``              failing burst 4089, 4083    182, 180
+``test_fail_wait_long_burst``               failing burst 119, 105      6, 36
+``test_fail_wait_long_burst_strong``        failing burst 16, 10        4, 4
+``test_fail_wait_long_behind_elder``        failing burst 63 (62 lines) 31 (30 lines)
+``test_ack_wait_credit_on_empty``           CompAck       54            3
+=========================================== ============= ============= =============
