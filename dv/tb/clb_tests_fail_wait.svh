@@ -33,7 +33,10 @@
   // Record W ends, B responses and CompAcks at the ports
   always @(posedge clk) begin
     if (rst_n && fw_on) begin
-      if (wvalid && wready && wlast) fw_wlast_at[fw_w_next++] = cycle;
+      if (wvalid && wready && wlast) begin
+        fw_wlast_at[fw_w_next] = cycle;
+        fw_w_next++;
+      end
       if (bvalid && bready) begin
         if (!fw_b_queue.exists(bid) || fw_b_queue[bid].size() == 0)
           tb_error($sformatf("fail wait: B on id %02h with no burst recorded", bid));
@@ -119,8 +122,7 @@
     // Return the TXRSP credit a cycle late in the small build, where four data flits a line limit writes to
     // one line in four cycles, so that CompAcks still wait back to back. The CompAck bound is checked with
     // no delay.
-    credit_delay = (BEATS_PER_LINE > 2 && with_fail) ? 1 : 0;
-    void'($value$plusargs("FW_CREDIT_DELAY=%d", credit_delay));
+    if (!$value$plusargs("FW_CREDIT_DELAY=%d", credit_delay)) credit_delay = (BEATS_PER_LINE > 2 && with_fail) ? 1 : 0;
     fw_setup(strong_mode, credit_delay);
     if (comp_batch > 0) u_home.set_comp_batch(comp_batch, 200);
     start = cycle;
