@@ -356,8 +356,9 @@ package clb_mmu_ref_pkg;
       return old ? mem.peek_old(addr) : mem.peek(addr);
     endfunction
 
+    // SLVERR and DECERR fault a walk read, and EXOKAY does not
     function automatic bit walk_error(u64_t addr);
-      return mem.walk_err.exists(addr >> 3);
+      return mem.walk_err.exists(addr >> 3) && mem.walk_err[addr >> 3][1];
     endfunction
 
     // Stage 2 of one IPA
