@@ -448,6 +448,7 @@ module clb_mmu_tb
   `include "clb_mmu_tests.svh"
   `include "clb_mmu_tests_dir.svh"
   `include "clb_mmu_tests_perf.svh"
+  `include "clb_mmu_tests_probe.svh"
 
   // Watchdog
   always @(posedge clk) begin
@@ -487,6 +488,7 @@ module clb_mmu_tb
     run_test(test_name, found);
     if (!found) run_dir_test(test_name, found);
     if (!found) run_perf_test(test_name, found);
+    if (!found) run_probe_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
