@@ -6,6 +6,7 @@
   longint probe_sync_cycle;
   longint probe_down_ar_cycle[int];
   longint probe_down_aw_cycle[int];
+  longint probe_up_r_cycle[int];
   int     probe_sync_exact;
   bit     probe_log_on;
   u64_t   probe_ar_log[$];
@@ -29,6 +30,7 @@
     end
     if (rst_n && d_arvalid && d_arready) probe_down_ar_cycle[int'(d_arid)] = cycle;
     if (rst_n && d_awvalid && d_awready) probe_down_aw_cycle[int'(d_awid)] = cycle;
+    if (rst_n && s_rvalid && m_rready && s_rlast) probe_up_r_cycle[int'(s_rid)] = cycle;
   end
 
   function automatic bit [11:0] probe_rec_base(int rec);
@@ -140,6 +142,7 @@
       u64_t miss;
       txn_c queued_rd;
       txn_c queued_wr;
+      txn_c later[$];
       nxt = 1 - cur;
       kind = round % 4;
 
@@ -164,16 +167,31 @@
       queued_wr = probe_find(1, 3, va + 64'h3000 + u64_t'(round) * 64'h80);
       if (queued_rd == null || queued_rd.issued || queued_wr == null || queued_wr.issued)
         tb_error($sformatf("round %0d: the hits behind the misses were not held in their queues", round));
+      // The specification says when the stream table is read, not CTRL, so the held bursts may take either
+      // side of an ENABLE change, and the bursts accepted after it must bypass
       case (kind)
         0, 1: set_stream(0, 1, nxt);
         2: set_stream(0, 0, nxt);
-        default: set_ctrl(0);
+        default: begin
+          model.begin_change();
+          set_ctrl(0);
+        end
       endcase
 
       // Bursts accepted after the write see the new entry
       rd(4, va + 64'h80 + u64_t'(round) * 64'h40, 1, 0);
       wr(5, va + 64'h1800 + u64_t'(round) * 64'h80, 1, 0);
+      probe_wait_accepted();
+      later.delete();
+      later.push_back(probe_find(0, 4, va + 64'h80 + u64_t'(round) * 64'h40));
+      later.push_back(probe_find(1, 5, va + 64'h1800 + u64_t'(round) * 64'h80));
       wait_idle();
+      if (kind == 3) begin
+        foreach (later[i])
+          if (later[i] == null || u64_t'(later[i].pa) != later[i].va)
+            tb_error($sformatf("round %0d: a burst accepted after ENABLE was cleared did not bypass", round));
+        sync_wait();
+      end
       progress($sformatf("round %0d, %s with hits queued", round,
                          kind < 2 ? "stream switched" : kind == 2 ? "stream made invalid" : "translation disabled"));
       probe_walk_latency(10);
@@ -793,6 +811,40 @@
     wait_idle();
     progress("2 MB stage-2 leaf invalidated by IPA at its last page");
 
+    // Nested: a 1 GB stage-1 block over 2 MB stage-2 blocks, invalidated by VA at its last page
+    va = plan_va(5, 0);
+    probe_nested(5, 5, va, plan_ipa(5, 0), plan_pa(5, 0), 64'h4000_0000, PAGE_1G, PAGE_2M);
+    map_window(5, va, plan_ipa(5, 1), plan_pa(5, 1), 64'h4000_0000, PAGE_1G, PAGE_2M);
+    pt.map_s1(5, va, plan_ipa(5, 0), PAGE_1G);
+    rd(0, va, 1, 5);
+    rd(1, va + 64'h20_0000, 1, 5);
+    rd(2, va + 64'h3FE0_0000, 1, 5);
+    wait_idle();
+    model.begin_change();
+    pt.map_s1(5, va, plan_ipa(5, 1), PAGE_1G);
+    invalidate(INV_VA, 5, va + 64'h3FFF_F000);
+    sync_wait();
+    rd(0, va + 64'h40, 1, 5);
+    rd(1, va + 64'h20_0040, 1, 5);
+    rd(2, va + 64'h3FE0_0040, 1, 5);
+    wait_idle();
+    progress("1 GB stage-1 block over 2 MB stage-2 blocks invalidated by VA at its last page");
+
+    // Nested: a cached 1 GB stage-2 leaf under 4 KB stage-1 pages, invalidated by IPA at its last page
+    va = plan_va(6, 0);
+    ipa = plan_ipa(6, 0);
+    probe_nested(6, 6, va, ipa, plan_pa(6, 0), 64'h4000, PAGE_4K, PAGE_1G);
+    rd(0, va, 1, 6);
+    rd(1, va + 64'h1000, 1, 6);
+    wait_idle();
+    model.begin_change();
+    pt.map_s2(6, ipa, plan_pa(6, 1), PAGE_1G);
+    invalidate(INV_IPA, 6, ipa + 64'h3FFF_F000);
+    sync_wait();
+    for (int p = 0; p < 4; p++) rd(p, va + u64_t'(p) * 64'h1000 + 64'h40, 1, 6);
+    wait_idle();
+    progress("1 GB stage-2 leaf invalidated by IPA at its last page");
+
     // Context 7 at the top of a 48-bit VA: a 2 MB block invalidated at the last page of the range
     va = 64'hFFFF_FFE0_0000;
     pt.tables[7] = '{default: 0};
@@ -954,11 +1006,16 @@
       join_none
       repeat (50 + $urandom % 150) @(posedge clk);
 
-      // A run of single-beat reads, one a cycle, across the SYNC write
+      // Requests held at the master and let go as the SYNC is written, so that some are accepted in its cycle
+      u_axi.hold_ar = 1;
+      u_axi.hold_aw = 1;
       for (int i = 0; i < 24; i++) begin
         rd(8 + i % 4, wins[0].va + u64_t'(i) * 64'h40, 1);
         if (i % 2) wr(12 + i % 4, wins[0].va + 64'h1000 + u64_t'(i) * 64'h40, 1);
       end
+      repeat (20) @(posedge clk);
+      u_axi.hold_ar = 0;
+      u_axi.hold_aw = 0;
       reg_write(12'h004, 32'h1);
       first = probe_sync_cycle;
       mark = first;
@@ -1723,6 +1780,277 @@
     check_all_records();
   endtask
 
+  // A burst behind a faulting burst of its ID is not issued downstream until the fault's response has gone
+  task automatic test_probe_same_id_waits_for_fault();
+    u64_t va;
+    short_latency();
+    set_ctrl(1);
+    va = plan_va(0, 0);
+    probe_s1(0, 0, va, plan_pa(0, 1), 64'h4000);
+    rd(0, va, 1);
+    wr(0, va + 64'h1000, 1);
+    wait_idle();
+    for (int round = 0; round < 4; round++) begin
+      txn_c later_rd;
+      txn_c later_wr;
+      txn_c other_rd;
+      u64_t bad;
+      int stream;
+      stream = (round % 2) ? 5 : 0;
+      bad = va + 64'h10000 + u64_t'(round) * 64'h1000;
+      u_axi.r_backpressure = 100;
+      u_axi.b_backpressure = 100;
+      axi_read(1, bad, 3, MAX_SIZE, 1, 3'b011, stream);
+      rd(1, va + 64'h40 + u64_t'(round) * 64'h40, 1);
+      rd(2, va + 64'h800 + u64_t'(round) * 64'h40, 1);
+      axi_write(3, bad + 64'h400, 1, MAX_SIZE, 1, 3'b011, stream);
+      wr(3, va + 64'h1400 + u64_t'(round) * 64'h40, 1);
+      probe_wait_accepted();
+      repeat (200) @(posedge clk);
+      later_rd = probe_find(0, 1, va + 64'h40 + u64_t'(round) * 64'h40);
+      later_wr = probe_find(1, 3, va + 64'h1400 + u64_t'(round) * 64'h40);
+      other_rd = probe_find(0, 2, va + 64'h800 + u64_t'(round) * 64'h40);
+      $display("[%0d] %s fault held upstream: later read issued %0b, later write issued %0b, other ID issued %0b", cycle,
+               stream ? "stream" : "translation", later_rd.issued, later_wr.issued, other_rd.issued);
+      if (later_rd.issued)
+        tb_error($sformatf("%s issued downstream while the older faulting read of its ID waits to answer",
+                           txn_str(later_rd)));
+      if (later_wr.issued)
+        tb_error($sformatf("%s issued downstream while the older faulting write of its ID waits to answer",
+                           txn_str(later_wr)));
+      if (!other_rd.issued) tb_error($sformatf("%s on another ID was held behind the fault", txn_str(other_rd)));
+      u_axi.r_backpressure = 0;
+      u_axi.b_backpressure = 0;
+      wait_idle();
+      check_all_records();
+    end
+  endtask
+
+  // A prefetch walk in flight keeps a SYNC active, and one that an invalidation made stale fills nothing
+  task automatic test_probe_prefetch_sync_and_inv();
+    u64_t va;
+    u64_t warm;
+    set_ctrl(1);
+    va = plan_va(0, 0);
+    warm = va + 64'h1F_0000;
+    pt.tables[0] = '{default: 0};
+    void'(pt.new_s1(0, 16));
+    pt.map_s1(0, warm, plan_pa(0, 1), PAGE_4K);
+    for (int p = 0; p < 20; p++) pt.map_s1(0, va + u64_t'(p) * 64'h1000, plan_pa(0, 1) + u64_t'(p + 1) * 64'h1000,
+                                          PAGE_4K);
+    set_ctx(0, 1, 0);
+    set_stream(0, 1, 0);
+    for (int round = 0; round < 6; round++) begin
+      u64_t page;
+      page = va + u64_t'(3 * round) * 64'h1000;
+      probe_walk_latency(10);
+      set_ctx(0, 1, 0);
+      cold();
+      rd(0, warm, 1);
+      wait_idle();
+      set_ctx(0, 1, 1);
+
+      // A miss prefetches the next page, whose first hit prefetches the one after, and a SYNC is written while
+      // that prefetch is in flight
+      probe_walk_latency(300);
+      rd(1, page, 1);
+      wait_idle();
+      rd(1, page + 64'h1000, 1);
+      repeat (20) @(posedge clk);
+      if (round % 2) begin
+        model.begin_change();
+        pt.map_s1(0, page + 64'h2000, plan_pa(0, 2) + u64_t'(round) * 64'h1000, PAGE_4K);
+        invalidate((round % 4 == 1) ? INV_VA : INV_CTX, 0, page + 64'h2000);
+      end
+      progress($sformatf("round %0d, %0d walk reads outstanding at the SYNC", round, u_walk.pending.size()));
+      if (u_walk.pending.size() == 0) tb_error("no prefetch was in flight at the SYNC");
+      sync_wait();
+      probe_walk_latency(10);
+      rd(2, page + 64'h2040, 1);
+      wr(3, page + 64'h2800, 1);
+      wait_idle();
+    end
+  endtask
+
+  // A second SYNC written at each cycle around the end of the first still covers the bursts accepted
+  // between the two writes
+  task automatic test_probe_sync_at_sync_end();
+    u64_t va;
+    longint offset;
+    set_ctrl(1);
+    va = plan_va(0, 0);
+    probe_s1(0, 0, va, plan_pa(0, 1), 64'h4000);
+    rd(0, va, 1);
+    wait_idle();
+    offset = -1;
+    for (int d = -1; d < 24; d++) begin
+      bit [31:0] v;
+      longint first;
+      longint second;
+      longint r1_end;
+      int polls;
+      probe_up_r_cycle.delete();
+
+      // One read open at the first SYNC, and a longer one accepted after it
+      u_slave.lat_min = 60;
+      u_slave.lat_max = 60;
+      probe_down_ar_cycle.delete();
+      rd(1, va + 64'h40, 1);
+      while (!probe_down_ar_cycle.exists(1)) @(posedge clk);
+      reg_write(12'h004, 32'h1);
+      first = probe_sync_cycle;
+      u_slave.lat_min = 300;
+      u_slave.lat_max = 300;
+      rd(2, va + 64'h80, 1);
+
+      // The first round measures when the first SYNC ends; the rest place the second SYNC around it
+      if (d < 0) begin
+        do begin
+          reg_read(12'h008, v);
+        end while (v[0]);
+        offset = probe_apb_cycle - first;
+        $display("[%0d] a lone SYNC reads idle %0d cycles after its write", cycle, offset);
+        wait_idle();
+        continue;
+      end
+      while (cycle < first + offset - 12 + d) @(posedge clk);
+      reg_write(12'h004, 32'h1);
+      second = probe_sync_cycle;
+      polls = 0;
+      do begin
+        reg_read(12'h008, v);
+        polls++;
+        if (v[1] && !v[0]) tb_error($sformatf("SYNC_STATUS %0h: PENDING without ACTIVE", v));
+      end while (v[0] && polls < 2000);
+      r1_end = probe_up_r_cycle.exists(1) ? probe_up_r_cycle[1] : -1;
+      if (rd_open.exists(2) && rd_open[2].size() != 0)
+        tb_error($sformatf("second SYNC written %0d cycles after the first read answered ended before the read accepted between the SYNCs",
+                           second - r1_end));
+      $display("[%0d] second SYNC %0d cycles after the first read answered: idle after %0d polls", cycle,
+               second - r1_end, polls);
+      wait_idle();
+    end
+  endtask
+
+  // Start tables smaller than a page sit at the base's own alignment: base bits below the table's size are
+  // ignored, and bits between its size and 4 KB are not
+  task automatic test_probe_small_start_table_base();
+    u64_t page;
+    short_latency();
+    set_ctrl(1);
+
+    // Stage 1, 36-bit VA: a 512-byte start table at offset 0x200 of its page
+    pt.tables[0] = '{default: 0};
+    page = pt.alloc_pa(4096, 0);
+    pt.tables[0].s1_en = 1;
+    pt.tables[0].t0sz = 28;
+    pt.tables[0].ttbr = 40'(page + 64'h200);
+    pt.map_s1(0, 64'h0, plan_pa(0, 1), PAGE_4K);
+    pt.map_s1(0, 64'hF_FFFF_F000, plan_pa(0, 1) + 64'h1000, PAGE_4K);
+    pt.map_s1(0, 64'h8_0000_0000, plan_pa(0, 1) + 64'h2000, PAGE_4K);
+    set_ctx(0);
+    set_stream(0, 1, 0);
+
+    // Stage 2, 25-bit IPA from level 2: a 128-byte start table at offset 0x80
+    pt.tables[1] = '{default: 0};
+    page = pt.alloc_pa(4096, 1);
+    pt.tables[1].s2_en = 1;
+    pt.tables[1].vt0sz = 39;
+    pt.tables[1].sl0 = 0;
+    pt.tables[1].vttbr = 40'(page + 64'h80);
+    pt.map_s2(1, 64'h0, plan_pa(1, 1), PAGE_4K);
+    pt.map_s2(1, 64'h1FF_F000, plan_pa(1, 1) + 64'h1000, PAGE_4K);
+    set_ctx(1);
+    set_stream(1, 1, 1);
+
+    // Stage 2, 34-bit IPA from level 2: sixteen concatenated start tables
+    pt.tables[2] = '{default: 0};
+    void'(pt.new_s2(2, 30, 0));
+    pt.map_s2(2, 64'h0, plan_pa(2, 1), PAGE_4K);
+    pt.map_s2(2, 64'h3_FFFF_F000, plan_pa(2, 1) + 64'h1000, PAGE_4K);
+    pt.map_s2(2, 64'h2_0000_0000, plan_pa(2, 1) + 64'h2000, PAGE_4K);
+    set_ctx(2);
+    set_stream(2, 1, 2);
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        reg_write(ctx_reg(0, 4), pt.tables[0].ttbr[31:0] | 32'h1F8);
+        reg_write(ctx_reg(1, 12), pt.tables[1].vttbr[31:0] | 32'h78);
+        reg_write(ctx_reg(2, 12), pt.tables[2].vttbr[31:0] | 32'hFFF8);
+      end
+      cold();
+      rd(1, 64'h40, 2, 0);
+      rd(1, 64'hF_FFFF_F040, 2, 0);
+      wr(2, 64'h8_0000_0400 + u64_t'(round) * 64'h100, 2, 0);
+      rd(3, 64'h40, 2, 1);
+      wr(4, 64'h1FF_F400 + u64_t'(round) * 64'h100, 2, 1);
+      rd(5, 64'h40, 2, 2);
+      rd(5, 64'h3_FFFF_F040, 2, 2);
+      wr(6, 64'h2_0000_0400 + u64_t'(round) * 64'h100, 2, 2);
+      wait_idle();
+      progress($sformatf("small start tables, base %s", round ? "with low bits set" : "as placed"));
+    end
+    check_all_records();
+  endtask
+
+  // A stage-2 start level above the top of the IPA needs no index bits there. The specification faults only
+  // SL0 = 3 and pairs that need more than 16 start tables, and says a start table with fewer index bits
+  // than it holds uses its first entries, while the reference model faults these pairs too. Each access
+  // therefore accepts both the walk from entry 0 and a stage-2 translation fault at level 0, and the
+  // outcome is printed.
+  task automatic test_probe_s2_start_level_above_ipa();
+    int real_vt0sz[4] = '{34, 39, 39, 35};
+    int sl0[4] = '{1, 1, 2, 2};
+    int proxy_vt0sz[4] = '{33, 33, 24, 24};
+    int walked;
+    int faulted;
+    short_latency();
+    set_ctrl(1);
+    for (int k = 0; k < 4; k++) begin
+      u64_t top;
+      top = (u64_t'(1) << (64 - real_vt0sz[k])) - 64'h1000;
+      pt.tables[k] = '{default: 0};
+      void'(pt.new_s2(k, proxy_vt0sz[k], sl0[k]));
+      pt.map_s2(k, 64'h0, plan_pa(k, 1), PAGE_4K);
+      pt.map_s2(k, top, plan_pa(k, 1) + 64'h1000, PAGE_4K);
+      pt.tables[k].vt0sz = real_vt0sz[k];
+      set_ctx(k);
+      set_stream(k, 1, k);
+    end
+    cold();
+    walked = 0;
+    faulted = 0;
+    for (int k = 0; k < 4; k++) begin
+      u64_t top;
+      top = (u64_t'(1) << (64 - real_vt0sz[k])) - 64'h1000;
+      for (int n = 0; n < 2; n++) begin
+        txn_c t;
+        ctx_t saved;
+        u64_t a;
+        a = n ? top + 64'h40 : 64'h40;
+        rd(1, a, 1, k);
+        probe_wait_accepted();
+        t = probe_find(0, 1, a);
+        if (t == null) begin
+          tb_error("a read of the probe was not found open");
+          continue;
+        end
+
+        // Add the walk from entry 0 as an allowed outcome
+        saved = model.cfg.ctx[k];
+        model.cfg.ctx[k].vt0sz = proxy_vt0sz[k];
+        t.outcomes.push_back(model.translate(a, 3'b011, 0, k, 0));
+        model.cfg.ctx[k] = saved;
+        wait_idle();
+        if (t.issued) walked++;
+        else faulted++;
+        $display("[%0d] VT0SZ %0d with SL0 %0d, IPA %010h: %s", cycle, real_vt0sz[k], sl0[k], a,
+                 t.issued ? "walked from entry 0" : "stage-2 fault");
+      end
+    end
+    $display("[%0d] start level above the IPA: %0d accesses walked, %0d faulted", cycle, walked, faulted);
+    check_all_records();
+  endtask
+
   task automatic run_probe_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -1752,6 +2080,11 @@
       "mmu_probe_ttbr_switch_in_use": test_probe_ttbr_switch_in_use();
       "mmu_probe_issue_order": test_probe_issue_order();
       "mmu_probe_resp_codes_pass": test_probe_resp_codes_pass();
+      "mmu_probe_same_id_waits_for_fault": test_probe_same_id_waits_for_fault();
+      "mmu_probe_prefetch_sync_and_inv": test_probe_prefetch_sync_and_inv();
+      "mmu_probe_sync_at_sync_end": test_probe_sync_at_sync_end();
+      "mmu_probe_small_start_table_base": test_probe_small_start_table_base();
+      "mmu_probe_s2_start_level_above_ipa": test_probe_s2_start_level_above_ipa();
       default: found = 0;
     endcase
   endtask
