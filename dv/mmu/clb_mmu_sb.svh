@@ -89,6 +89,12 @@
     return 0;
   endfunction
 
+  // An older write that has neither issued nor faulted yet may turn into a fault after a table change
+  function automatic bit write_may_fault(txn_c t);
+    if (!may_fault(t) && !t.issued) refresh(t);
+    return may_fault(t);
+  endfunction
+
   function automatic bit may_pass(txn_c t);
     foreach (t.outcomes[i]) if (t.outcomes[i].fault == FAULT_NONE) return 1;
     return 0;
@@ -194,7 +200,7 @@
     // Reads behind older writes when AR_AFTER_AW is set
     if (!write && t.ar_after_aw)
       for (int w = 0; w < t.aw_before; w++)
-        if (!all_writes[w].issued && !may_fault(all_writes[w]))
+        if (!all_writes[w].issued && !write_may_fault(all_writes[w]))
           tb_error($sformatf("read %s issued before older %s with AR_AFTER_AW set", txn_str(t),
                              txn_str(all_writes[w])));
     if (write) begin
@@ -417,7 +423,7 @@
             if (k == 0) refresh(t);
             if (k == 0 && t.ar_after_aw)
               for (int w = 0; w < t.aw_before; w++)
-                if (!all_writes[w].issued && !may_fault(all_writes[w]))
+                if (!all_writes[w].issued && !write_may_fault(all_writes[w]))
                   tb_error($sformatf("faulting read %s answered before older %s with AR_AFTER_AW set", txn_str(t),
                                      txn_str(all_writes[w])));
             if (!may_fault(t)) begin
