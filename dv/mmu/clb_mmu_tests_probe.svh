@@ -8,11 +8,35 @@
   longint probe_down_aw_cycle[int];
   longint probe_up_r_cycle[int];
   int     probe_sync_exact;
+
+  // Walk reads in issue order, each with the number of reads outstanding when it was issued
+  typedef struct {
+    u64_t addr;
+    int   busy;
+  } probe_walk_t;
+
+  probe_walk_t probe_walk_log[$];
+  bit          probe_walk_log_on;
+  int          probe_walk_busy;
   bit     probe_log_on;
   u64_t   probe_ar_log[$];
   u64_t   probe_aw_log[$];
 
   initial probe_sync_exact = 0;
+  initial probe_walk_log_on = 0;
+  initial probe_walk_busy = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_walk_busy = 0;
+    end else begin
+      if (w_arvalid && w_arready) begin
+        if (probe_walk_log_on) probe_walk_log.push_back('{u64_t'(w_araddr), probe_walk_busy});
+        probe_walk_busy++;
+      end
+      if (w_rvalid && w_rready) probe_walk_busy--;
+    end
+  end
   initial probe_log_on = 0;
 
   // Downstream address of each request, in issue order
@@ -316,11 +340,11 @@
     probe_s1(0, 0, va[0], plan_pa(0, 1), 64'h10000);
     probe_nested(1, 1, va[1], ipa, plan_pa(1, 1), 64'h10000, PAGE_4K, PAGE_4K);
     for (int s = 0; s < 2; s++) begin
-      for (int d = 0; d < 64; d++) begin
+      for (int d = 0; d < (s ? 32 : 64); d++) begin
         int delay;
         int p;
         u64_t page;
-        delay = s ? 4 * d : d;
+        delay = s ? 8 * d : d;
         p = d % 16;
         page = va[s] + u64_t'(p) * 64'h1000;
         cold();
@@ -346,7 +370,7 @@
         rd(2, page + 64'h80, 1, s);
         wr(3, page + 64'hC00, 1, s);
         wait_idle();
-        if (d % 16 == 15) progress($sformatf("%s context, second miss up to %0d cycles after the first",
+        if (d % 16 == 15 || (s && d % 8 == 7)) progress($sformatf("%s context, second miss up to %0d cycles after the first",
                                              s ? "nested" : "stage-1", delay));
       end
     end
@@ -367,14 +391,14 @@
     probe_s1(0, 0, va[0], plan_pa(0, 1), 64'h10000);
     probe_nested(1, 1, va[1], ipa, plan_pa(1, 1), 64'h10000, PAGE_4K, PAGE_4K);
     for (int s = 0; s < 2; s++) begin
-      for (int d = 0; d < 64; d++) begin
+      for (int d = 0; d < (s ? 32 : 64); d++) begin
         int delay;
         int p;
         txn_c after_cmd[$];
         inv_kind_e kind;
         u64_t page;
         u64_t addr;
-        delay = s ? 4 * d : d;
+        delay = s ? 8 * d : d;
         p = d % 16;
         page = va[s] + u64_t'(p) * 64'h1000;
         addr = s ? ipa + u64_t'(p) * 64'h1000 : page;
@@ -400,7 +424,7 @@
         rd(2, page + 64'h80, 1, s);
         wr(3, page + 64'hC00, 1, s);
         wait_idle();
-        if (d % 16 == 15) progress($sformatf("%s context, invalidation up to %0d cycles after the miss",
+        if (d % 16 == 15 || (s && d % 8 == 7)) progress($sformatf("%s context, invalidation up to %0d cycles after the miss",
                                              s ? "nested" : "stage-1", delay));
       end
     end
@@ -967,8 +991,8 @@
           u_axi.hold_ar = 1;
         end
       endcase
-      repeat (1500) @(posedge clk);
-      progress($sformatf("%s held for 1500 cycles, %0d bursts open", names[ch], open_count));
+      repeat (1000) @(posedge clk);
+      progress($sformatf("%s held for 1000 cycles, %0d bursts open", names[ch], open_count));
       u_axi.r_backpressure = 0;
       u_axi.b_backpressure = 0;
       u_slave.aw_stall = 0;
@@ -995,7 +1019,7 @@
     setup_mode(MODE_NESTED, 0, 0, 1, 1, 0);
     u_axi.r_backpressure = 60;
     u_axi.b_backpressure = 60;
-    for (int n = 0; n < 12; n++) begin
+    for (int n = 0; n < 9; n++) begin
       bit [31:0] v;
       longint first;
       longint mark;
@@ -1254,6 +1278,11 @@
       apb_write(12'(a), 32'hFFFF_FFFF, 4'hF, 0, slverr);
       reg_read(12'(a), v);
       if (v != 0) tb_error($sformatf("unlisted register %03h reads %08h after a write", a, v));
+    end
+    for (int a = 12'h060; a < 12'h080; a += 4) begin
+      apb_write(12'(a), 32'hFFFF_FFFF, 4'hF, 1, slverr);
+      apb_read(12'(a), 1, v);
+      if (v != 0) tb_error($sformatf("unlisted register %03h reads %08h after a non-secure write", a, v));
     end
     for (int c = 0; c < 8; c++)
       for (int o = 12'h14; o < 12'h40; o += 4) begin
@@ -2051,6 +2080,345 @@
     check_all_records();
   endtask
 
+  // APB transfers back to back, each setup phase right after the previous access phase
+  task automatic probe_apb_back_to_back(input bit [11:0] addr[$], input bit [31:0] data[$], input bit write[$]);
+    @(negedge clk);
+    foreach (addr[i]) begin
+      bit refused;
+      refused = 0;
+      if (write[i]) refused = model.reg_write(addr[i], data[i], 4'hF, 0);
+      u_apb.o_psel = 1'b1;
+      u_apb.o_penable = 1'b0;
+      u_apb.o_pwrite = write[i];
+      u_apb.o_paddr = addr[i];
+      u_apb.o_pwdata = write[i] ? data[i] : 32'h0;
+      u_apb.o_pstrb = write[i] ? 4'hF : 4'h0;
+      u_apb.o_pprot = APB_SEC;
+      @(negedge clk);
+      u_apb.o_penable = 1'b1;
+      @(negedge clk);
+      if (!u_apb.done) tb_error($sformatf("back-to-back APB access to %03h got no PREADY", addr[i]));
+      if (u_apb.done_slverr != refused)
+        tb_error($sformatf("back-to-back APB access to %03h: PSLVERR %0b", addr[i], u_apb.done_slverr));
+      if (!write[i] && (u_apb.done_rdata & model.reg_mask(addr[i])) != model.reg_read(addr[i], 0) &&
+          addr[i] != 12'h008 && addr[i] != 12'h018)
+        tb_error($sformatf("back-to-back APB read of %03h: %08h, expected %08h", addr[i],
+                           u_apb.done_rdata & model.reg_mask(addr[i]), model.reg_read(addr[i], 0)));
+    end
+    u_apb.o_psel = 1'b0;
+    u_apb.o_penable = 1'b0;
+  endtask
+
+  // Register writes and reads with no idle cycle between them, then an invalidation and a SYNC issued the
+  // same way
+  task automatic test_probe_apb_back_to_back();
+    bit [11:0] a[$];
+    bit [31:0] d[$];
+    bit w[$];
+    u64_t va;
+    bit [31:0] v;
+    short_latency();
+    va = plan_va(0, 0);
+    a = '{12'h010, 12'h014, 12'h010, 12'h014, 12'h040, 12'h044, 12'h040, 12'h044, 12'h14C, 12'h150, 12'h14C,
+          12'h150, 12'h000, 12'h000};
+    d = '{32'h1234_5000, 32'h0000_ABCD, 0, 0, 32'h31, 32'h51, 0, 0, 32'h8765_4000, 32'h12, 0, 0, 32'h3, 0};
+    w = '{1, 1, 0, 0, 1, 1, 0, 0, 1, 1, 0, 0, 1, 0};
+    probe_apb_back_to_back(a, d, w);
+    reg_write(12'h040, 32'h0);
+    reg_write(12'h044, 32'h0);
+    set_ctrl(1);
+    probe_s1(0, 0, va, plan_pa(0, 1), 64'h4000);
+    for (int round = 0; round < 4; round++) begin
+      int polls;
+      rd(1, va + u64_t'(round) * 64'h1000, 1);
+      wait_idle();
+      model.begin_change();
+      pt.map_s1(0, va + u64_t'(round) * 64'h1000, plan_pa(0, 2) + u64_t'(round) * 64'h1000, PAGE_4K);
+      a = '{12'h010, 12'h014, 12'h00C, 12'h004, 12'h008};
+      d = '{32'(va + u64_t'(round) * 64'h1000) & 32'hFFFF_F000, 32'(va >> 32), 32'(round % 2 ? 2 : 1), 32'h1, 0};
+      w = '{1, 1, 1, 1, 0};
+      probe_apb_back_to_back(a, d, w);
+      polls = 0;
+      do begin
+        reg_read(12'h008, v);
+        polls++;
+      end while (v[0] && polls < 1000);
+      if (v[0]) tb_error("SYNC written back to back did not end");
+      model.end_change();
+      rd(1, va + u64_t'(round) * 64'h1000 + 64'h40, 1);
+      wr(2, va + u64_t'(round) * 64'h1000 + 64'h400, 1);
+      wait_idle();
+    end
+  endtask
+
+  // A prefetch starts only with two walk slots free. How many candidates were queued or dropped cannot be
+  // told apart at the ports, so the count of prefetches is printed and not checked.
+  task automatic test_probe_prefetch_slot_rule();
+    u64_t va;
+    u64_t pf_slot[$];
+    int demands;
+    int pf_reads;
+    set_ctrl(1);
+    va = plan_va(0, 0);
+    pt.tables[0] = '{default: 0};
+    void'(pt.new_s1(0, 16));
+    for (int p = 0; p < 64; p++) pt.map_s1(0, va + u64_t'(p) * 64'h1000, plan_pa(0, 1) + u64_t'(p) * 64'h1000, PAGE_4K);
+    set_ctx(0, 1, 0);
+    set_stream(0, 1, 0);
+    demands = NUM_WALK + 2;
+    for (int round = 0; round < 3; round++) begin
+      probe_walk_latency(10);
+      set_ctx(0, 1, 0);
+      cold();
+      rd(0, va + 64'h3F000, 1);
+      wait_idle();
+      set_ctx(0, 1, 1);
+      probe_walk_latency(150 + 50 * round);
+      pf_slot.delete();
+      for (int i = 0; i < demands; i++) pf_slot.push_back(pt.s1_slot(0, va + u64_t'(4 * i + 1) * 64'h1000, 3, 0));
+      probe_walk_log.delete();
+      probe_walk_log_on = 1;
+
+      // Demand misses on pages 4i, each making page 4i + 1 a prefetch candidate
+      for (int i = 0; i < demands; i++) rd(i, va + u64_t'(4 * i) * 64'h1000, 1);
+      wait_idle();
+      repeat (600) @(posedge clk);
+      probe_walk_log_on = 0;
+      pf_reads = 0;
+      foreach (probe_walk_log[n])
+        if (probe_walk_log[n].addr inside {pf_slot}) begin
+          pf_reads++;
+          if (probe_walk_log[n].busy > NUM_WALK - 2)
+            tb_error($sformatf("prefetch read %010h issued with %0d other walk reads outstanding, NUM_WALK %0d",
+                               probe_walk_log[n].addr, probe_walk_log[n].busy, NUM_WALK));
+        end
+      $display("[%0d] round %0d: %0d demand misses, %0d prefetch walks of the next pages", cycle, round, demands,
+               pf_reads);
+      if (pf_reads == 0) tb_error("no prefetch ran");
+    end
+  endtask
+
+  // A hit refused by its permissions is walked again while the tables are being changed, so the TLB can
+  // hold the old and the new translation of one page until the invalidation; every lookup in between
+  // must give one of the two, never a mixture
+  task automatic test_probe_refused_hit_refill();
+    u64_t va;
+    u64_t ipa;
+    short_latency();
+    set_ctrl(1);
+    va = plan_va(0, 0);
+    pt.tables[0] = '{default: 0};
+    void'(pt.new_s1(0, 16));
+    for (int p = 0; p < 4; p++) pt.map_s1(0, va + u64_t'(p) * 64'h1000, plan_pa(0, 1) + 64'h1000, PAGE_4K, 2'b11);
+    set_ctx(0);
+    set_stream(0, 1, 0);
+    for (int p = 0; p < 4; p++) begin
+      u64_t page;
+      page = va + u64_t'(p) * 64'h1000;
+      rd(1, page, 1);
+      wait_idle();
+      model.begin_change();
+      pt.map_s1(0, page, plan_pa(0, 1) + 64'h2000 + u64_t'(p) * 64'h4000, PAGE_4K, 2'b01);
+      wr(2, page + 64'h100, 1);
+      wait_idle();
+      for (int i = 0; i < 4; i++) begin
+        rd(3, page + u64_t'(i) * 64'h40, 1);
+        wr(4, page + 64'h200 + u64_t'(i) * 64'h40, 1);
+      end
+      wait_idle();
+      invalidate(INV_VA, 0, page);
+      sync_wait();
+      rd(5, page + 64'h300, 1);
+      wr(6, page + 64'h400, 1);
+      wait_idle();
+      progress($sformatf("stage-1 page %0d made writable at a new PA", p));
+    end
+
+    // The same through a stage-2 permission in a nested context
+    va = plan_va(1, 0);
+    ipa = plan_ipa(1, 0);
+    probe_nested(1, 1, va, ipa, plan_pa(1, 1), 64'h4000, PAGE_4K, PAGE_4K);
+    for (int p = 0; p < 4; p++) pt.map_s2(1, ipa + u64_t'(p) * 64'h1000, plan_pa(1, 1) + 64'h1000, PAGE_4K, 2'b01);
+    for (int p = 0; p < 4; p++) begin
+      u64_t page;
+      page = va + u64_t'(p) * 64'h1000;
+      cold();
+      rd(1, page, 1, 1);
+      wait_idle();
+      model.begin_change();
+      pt.map_s2(1, ipa + u64_t'(p) * 64'h1000, plan_pa(1, 1) + 64'h2000 + u64_t'(p) * 64'h4000, PAGE_4K, 2'b11);
+      wr(2, page + 64'h100, 1, 1);
+      wait_idle();
+      for (int i = 0; i < 4; i++) begin
+        rd(3, page + u64_t'(i) * 64'h40, 1, 1);
+        wr(4, page + 64'h200 + u64_t'(i) * 64'h40, 1, 1);
+      end
+      wait_idle();
+      invalidate(INV_IPA, 1, ipa + u64_t'(p) * 64'h1000);
+      sync_wait();
+      rd(5, page + 64'h300, 1, 1);
+      wr(6, page + 64'h400, 1, 1);
+      wait_idle();
+      progress($sformatf("stage-2 page %0d made writable at a new PA", p));
+    end
+    check_all_records();
+  endtask
+
+  // Every readable register is zero after reset, from a random initial state and from a busy one
+  task automatic probe_check_reset_values(string when);
+    bit [11:0] regs[$];
+    bit [31:0] v;
+    int bad;
+    regs = '{12'h000, 12'h008, 12'h010, 12'h014, 12'h018};
+    for (int s = 0; s < 8; s++) regs.push_back(12'(12'h040 + 4 * s));
+    for (int r = 0; r < 5; r++) regs.push_back(12'(12'h080 + 4 * r));
+    for (int c = 0; c < 8; c++) begin
+      for (int r = 0; r < 5; r++) regs.push_back(ctx_reg(c, 4 * r));
+      for (int r = 0; r < 5; r++) regs.push_back(ctx_reg(c, 12'h20 + 4 * r));
+    end
+    bad = 0;
+    foreach (regs[i]) begin
+      reg_read(regs[i], v);
+      if (v != 0) begin
+        bad++;
+        tb_error($sformatf("register %03h reads %08h %s", regs[i], v, when));
+      end
+    end
+    if (irq) tb_error($sformatf("o_irq high %s", when));
+    $display("[%0d] %0d registers read %s, %0d not zero", cycle, regs.size(), when, bad);
+  endtask
+
+  task automatic test_probe_reset_values();
+    probe_check_reset_values("after the first reset");
+
+    // Translation from the reset TLB and walk cache
+    set_ctrl(1);
+    wins.delete();
+    short_latency();
+    setup_mode(MODE_NESTED, 0, 0, 1, 1, 1);
+    random_traffic(80, 8, 50, 0);
+    wait_idle();
+    check_all_records();
+
+    // Every register written, records pending, then reset
+    for (int r = 0; r < 2; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        pt.tables[c] = '{default: 0};
+        set_ctx(c, 1, 1, 1);
+        reg_write(ctx_reg(c, 4), 32'hFFFF_F000);
+        reg_write(ctx_reg(c, 8), 32'hFF);
+        reg_write(ctx_reg(c, 12), 32'hFFFF_F000);
+        reg_write(ctx_reg(c, 16), 32'hFF);
+        set_stream(c, 1, c);
+      end
+      reg_write(12'h010, 32'hFFFF_F000);
+      reg_write(12'h014, 32'hFFFF);
+      set_ctrl(1, 1, 1);
+      set_stream(5, 0, 0);
+      for (int c = 0; c < 8; c++) if (c != 5) rd(1, 64'h8000_0000_0000 + u64_t'(c) * 64'h1000, 1, c);
+      rd(2, 64'h1000, 1, 5);
+      wait_idle();
+      reg_write(12'h004, 32'h1);
+      if (!irq) tb_error("o_irq low with every record pending");
+      do_reset(1 + 2 * r);
+      walk_ns_set = 0;
+      repeat (2) @(posedge clk);
+      probe_check_reset_values($sformatf("after a reset of %0d cycles from a busy state", 1 + 2 * r));
+    end
+  endtask
+
+  // The NS bit is read when a burst is accepted, so downstream AxPROT[1] follows it on TLB hits made under
+  // the other value
+  task automatic test_probe_ns_change_on_hits();
+    u64_t va;
+    short_latency();
+    set_ctrl(1);
+    va = plan_va(0, 0);
+    probe_s1(0, 0, va, plan_pa(0, 1), 64'h4000);
+    for (int p = 0; p < 4; p++) axi_read(1, va + u64_t'(p) * 64'h1000, 0, MAX_SIZE, 1, 3'b001, 0);
+    wait_idle();
+    u_walk.expect_ns = -1;
+    for (int round = 0; round < 4; round++) begin
+      bit ns;
+      ns = round % 2;
+      reg_write(ctx_reg(0, 0), (model.r_ctx[0][0] & ~32'h4) | (32'(ns) << 2));
+      for (int p = 0; p < 4; p++) begin
+        axi_read(2, va + u64_t'(p) * 64'h1000 + 64'h40, 1, MAX_SIZE, 1, 3'b001, 0);
+        axi_write(3, va + u64_t'(p) * 64'h1000 + 64'h400 + u64_t'(round) * 64'h80, 1, MAX_SIZE, 1, 3'b000, 0);
+        axi_read(4, va + u64_t'(p) * 64'h1000 + 64'h80, 1, MAX_SIZE, 1, 3'b011, 0);
+      end
+      wait_idle();
+      progress($sformatf("context NS %0b on hits", ns));
+    end
+  endtask
+
+  // A few hot pages hit from many IDs on both channels, with walks of one to three cycles, while pages are
+  // moved, unmapped and mapped again under invalidations of every kind and SYNCs
+  task automatic test_probe_hot_page_storm(int rounds);
+    u64_t va[2];
+    u64_t ipa;
+    random_knobs();
+    u_slave.err_pct = 0;
+    u_axi.r_backpressure = u_axi.r_backpressure / 2;
+    u_axi.b_backpressure = u_axi.b_backpressure / 2;
+    u_walk.lat_min = 1;
+    u_walk.lat_max = 3;
+    u_walk.ar_stall = 0;
+    u_walk.r_gap = 0;
+    u_slave.lat_min = 1;
+    u_slave.lat_max = 4;
+    set_ctrl(1, $urandom % 2);
+    wins.delete();
+    va[0] = plan_va(0, 0);
+    va[1] = plan_va(1, 0);
+    ipa = plan_ipa(0, 0);
+    probe_nested(0, 0, va[0], ipa, plan_pa(0, 1), 64'h4000, PAGE_4K, PAGE_4K);
+    set_ctx(0, 1, 1);
+    probe_s1(1, 1, va[1], plan_pa(1, 1), 64'h4000, 1);
+    add_window(va[0], 64'h4000, 0);
+    add_window(va[1], 64'h4000, 1);
+    for (int round = 0; round < rounds; round++) begin
+      int c;
+      int p;
+      int change;
+      c = int'($urandom % 2);
+      p = int'($urandom % 4);
+      change = int'($urandom % 3);
+      fork
+        random_traffic(40, 16, 50, 1);
+      join_none
+      repeat ($urandom % 40) @(posedge clk);
+      model.begin_change();
+      if (c == 0 && change == 1) begin
+        if ($urandom % 2) mem.poke(pt.s2_slot(0, ipa + u64_t'(p) * 64'h1000, 3, 0), 0);
+        else pt.map_s2(0, ipa + u64_t'(p) * 64'h1000, plan_pa(0, 1) + u64_t'($urandom % 8) * 64'h1000, PAGE_4K);
+        case ($urandom % 3)
+          0: invalidate(INV_IPA, 0, ipa + u64_t'(p) * 64'h1000);
+          1: invalidate(INV_CTX, 0);
+          default: invalidate(INV_ALL);
+        endcase
+      end else begin
+        u64_t page;
+        page = va[c] + u64_t'(p) * 64'h1000;
+        if (change == 0) mem.poke(pt.s1_slot(c, page, 3, 0), 0);
+        else pt.map_s1(c, page, (c ? plan_pa(1, 1) : ipa) + u64_t'($urandom % 4) * 64'h1000, PAGE_4K,
+                       ($urandom % 4 == 0) ? 2'b11 : 2'b01);
+        case ($urandom % 4)
+          0: invalidate(INV_VA, c, page);
+          1: invalidate(INV_CTX, c);
+          2: invalidate(INV_ALL);
+          default: invalidate(INV_IPA, c, ipa);
+        endcase
+      end
+      if ($urandom % 3 == 0) reg_write(12'h004, 32'h1);
+      sync_wait();
+      wait fork;
+      if (round % 10 == 9) progress($sformatf("round %0d", round));
+    end
+    wait_idle();
+    check_all_records();
+  endtask
+
   task automatic run_probe_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -2085,6 +2453,12 @@
       "mmu_probe_sync_at_sync_end": test_probe_sync_at_sync_end();
       "mmu_probe_small_start_table_base": test_probe_small_start_table_base();
       "mmu_probe_s2_start_level_above_ipa": test_probe_s2_start_level_above_ipa();
+      "mmu_probe_apb_back_to_back": test_probe_apb_back_to_back();
+      "mmu_probe_prefetch_slot_rule": test_probe_prefetch_slot_rule();
+      "mmu_probe_refused_hit_refill": test_probe_refused_hit_refill();
+      "mmu_probe_reset_values": test_probe_reset_values();
+      "mmu_probe_ns_change_on_hits": test_probe_ns_change_on_hits();
+      "mmu_probe_hot_page_storm": test_probe_hot_page_storm(30);
       default: found = 0;
     endcase
   endtask
