@@ -409,9 +409,24 @@
         reg_write(12'h014, 32'(addr >> 32) & 32'hFFFF);
         rd(0, page, 1, s);
         repeat (delay) @(posedge clk);
+        // Odd stage-1 rounds move the whole level-3 table, so that a stale walk cache entry would be seen
         model.begin_change();
-        if (s == 0) pt.map_s1(0, page, plan_pa(0, 2) + u64_t'(d) * 64'h1000, PAGE_4K);
-        else pt.map_s2(1, addr, plan_pa(1, 2) + u64_t'(d) * 64'h1000, PAGE_4K);
+        if (s == 0 && d % 2 == 1) begin
+          u64_t slot;
+          u64_t old_table;
+          u64_t new_table;
+          slot = pt.s1_slot(0, page, 2, 0);
+          old_table = mem.peek(slot) & 64'h0000_00FF_FFFF_F000;
+          new_table = pt.alloc_s1_table(0);
+          for (int i = 0; i < 512; i++) mem.poke(new_table + u64_t'(8 * i), mem.peek(old_table + u64_t'(8 * i)));
+          mem.poke(new_table + ((page >> 12) & 64'h1FF) * 8,
+                   pt.s1_leaf(plan_pa(0, 2) + u64_t'(d) * 64'h1000, 3, 2'b01, 0, 0, 1));
+          mem.poke(slot, pt.table_desc(new_table));
+        end else if (s == 0) begin
+          pt.map_s1(0, page, plan_pa(0, 2) + u64_t'(d) * 64'h1000, PAGE_4K);
+        end else begin
+          pt.map_s2(1, addr, plan_pa(1, 2) + u64_t'(d) * 64'h1000, PAGE_4K);
+        end
         reg_write(12'h00C, {25'h0, 3'(s), 2'h0, 2'(kind)});
 
         // A miss after the command joins no stale walk and sees the new tables
@@ -572,6 +587,35 @@
       $display("[%0d] demand %s of the faulting next page %0d cycles after the miss", cycle, (r % 2) ? "write" : "read",
                delays[r]);
       check_record(0, 1);
+    end
+
+    // A walk-port error on the prefetched page: recorded only when a demand joins
+    for (int r = 0; r < 4; r++) begin
+      u64_t page;
+      u64_t slot;
+      page = va + u64_t'(32 + 2 * r) * 64'h1000;
+      pt.map_s1(0, page, plan_pa(0, 2), PAGE_4K);
+      pt.map_s1(0, page + 64'h1000, plan_pa(0, 2) + 64'h1000, PAGE_4K);
+      slot = pt.s1_slot(0, page + 64'h1000, 3, 0);
+      mem.walk_err[slot >> 3] = (r % 2) ? 2'b11 : 2'b10;
+      probe_walk_latency(10);
+      set_ctx(0, 1, 0);
+      cold();
+      rd(0, warm, 1);
+      wait_idle();
+      set_ctx(0, 1, 1);
+      probe_walk_latency(100);
+      rd(0, page, 1);
+      while (!(m_arvalid && s_arready)) @(posedge clk);
+      repeat (r < 2 ? 30 : 0) @(posedge clk);
+      if (r < 2) rd(1, page + 64'h1040, 1);
+      wait_idle();
+      repeat (300) @(posedge clk);
+      if (rec_faults[0].size() != (r < 2 ? 1 : 0))
+        tb_error($sformatf("walk error round %0d: %0d faults seen", r, rec_faults[0].size()));
+      $display("[%0d] walk error on the prefetched page, %s", cycle, r < 2 ? "a demand joined" : "no demand");
+      check_record(0, 1);
+      mem.walk_err.delete(slot >> 3);
     end
 
     // Top of the VA and IPA ranges
