@@ -141,8 +141,8 @@
     end
   endfunction
 
-  // The stream table and CTRL are read when a burst is accepted: a burst queued before a switch keeps its
-  // context, and one accepted after the switch uses the new one, with no SYNC in between
+  // The stream table is read when a burst is accepted. A burst queued before a switch keeps its context,
+  // and one accepted after the switch uses the new one, with no SYNC in between.
   task automatic test_probe_stream_switch_at_accept();
     u64_t va;
     int cur;
@@ -191,8 +191,8 @@
       queued_wr = probe_find(1, 3, va + 64'h3000 + u64_t'(round) * 64'h80);
       if (queued_rd == null || queued_rd.issued || queued_wr == null || queued_wr.issued)
         tb_error($sformatf("round %0d: the hits behind the misses were not held in their queues", round));
-      // The specification says when the stream table is read, not CTRL, so the held bursts may take either
-      // side of an ENABLE change, and the bursts accepted after it must bypass
+      // CTRL is not among the registers read at acceptance, so the held bursts may take either side of an
+      // ENABLE change, while the bursts accepted after it must bypass
       case (kind)
         0, 1: set_stream(0, 1, nxt);
         2: set_stream(0, 0, nxt);
@@ -230,7 +230,7 @@
   endtask
 
   // A fault that meets a clear of its record, swept over the offset between them, leaves the record empty
-  // or holding the new fault alone; a read and a write that fault together both count
+  // or holding the new fault alone. A read and a write that fault together both count.
   task automatic test_probe_fault_record_clear_race();
     short_latency();
     set_ctrl(1);
@@ -325,8 +325,8 @@
     end
   endtask
 
-  // Second misses on one page, swept across the end of the first one's walk; then the page is moved and
-  // invalidated, and after the SYNC only the new translation may be used
+  // Second misses on one page, swept across the end of the first one's walk. The page is then moved and
+  // invalidated, and after the SYNC only the new translation may be used.
   task automatic test_probe_join_at_walk_end();
     u64_t va[2];
     u64_t ipa;
@@ -376,8 +376,8 @@
     end
   endtask
 
-  // An invalidation written at each cycle around the end of a walk; the walk must not fill the TLB or the
-  // walk cache, so after the SYNC only the new translation may be used
+  // An invalidation written at each cycle around the end of a walk. A stale walk fills neither the TLB nor
+  // the walk cache, so after the SYNC only the new translation may be used.
   task automatic test_probe_inv_at_walk_end();
     u64_t va[2];
     u64_t ipa;
@@ -445,8 +445,8 @@
     end
   endtask
 
-  // Faults are never cached: once the descriptor is fixed in memory, with no invalidation, the next access
-  // walks again and passes
+  // Faults are never cached, so once the descriptor is fixed in memory the next access walks again and
+  // passes with no invalidation
   task automatic test_probe_fault_not_cached();
     u64_t va;
     u64_t f;
@@ -513,7 +513,7 @@
     wr(2, f + 64'h400, 2);
     wait_idle();
 
-    // Nested: final IPA unmapped, then mapped; read-only at stage 2, then writable
+    // Nested final IPA unmapped, then mapped, then read-only at stage 2 and writable
     v1 = plan_va(1, 0);
     ipa1 = plan_ipa(1, 0);
     probe_nested(1, 1, v1, ipa1, plan_pa(1, 0), 64'h2000, PAGE_4K, PAGE_4K);
@@ -532,7 +532,7 @@
     rd(1, v1 + 64'h2040, 2, 1);
     wait_idle();
 
-    // Nested: a stage-1 table page unmapped at stage 2, then mapped
+    // Nested, a stage-1 table page unmapped at stage 2, then mapped
     begin
       u64_t table_ipa;
       u64_t leaf_pa;
@@ -552,7 +552,7 @@
   endtask
 
   // A demand miss that joins a prefetch of a faulting page makes it a demand walk, so the fault is answered
-  // and recorded; no prefetch past the top of a 48-bit VA or a 40-bit IPA
+  // and recorded. No prefetch goes past the top of a 48-bit VA or a 40-bit IPA.
   task automatic test_probe_prefetch_join_fault();
     int delays[8] = '{0, 20, 60, 100, 130, 170, 220, 280};
     u64_t va;
@@ -589,7 +589,7 @@
       check_record(0, 1);
     end
 
-    // A walk-port error on the prefetched page: recorded only when a demand joins
+    // A walk-port error on the prefetched page, recorded only when a demand joins
     for (int r = 0; r < 4; r++) begin
       u64_t page;
       u64_t slot;
@@ -798,7 +798,7 @@
     short_latency();
     set_ctrl(1);
 
-    // Nested: a 2 MB stage-1 block over 4 KB stage-2 pages
+    // Nested, a 2 MB stage-1 block over 4 KB stage-2 pages
     va = plan_va(0, 1);
     probe_nested(0, 0, va, plan_ipa(0, 1), plan_pa(0, 1), 64'h20_0000, PAGE_2M, PAGE_4K);
     map_window(0, va, plan_ipa(0, 2), plan_pa(0, 2), 64'h20_0000, PAGE_2M, PAGE_4K);
@@ -815,7 +815,7 @@
     end
     progress("2 MB stage-1 block invalidated at its last and a middle page");
 
-    // Stage 1: a 1 GB block, invalidated at its last page
+    // Stage 1 with a 1 GB block, invalidated at its last page
     va = plan_va(1, 2);
     pt.tables[1] = '{default: 0};
     void'(pt.new_s1(1, 16));
@@ -836,7 +836,7 @@
     wait_idle();
     progress("1 GB stage-1 block invalidated at its last page");
 
-    // Stage 2 alone: 2 MB and 1 GB blocks, invalidated by IPA at their last page
+    // Stage 2 alone with 2 MB and 1 GB blocks, invalidated by IPA at their last page
     pt.tables[2] = '{default: 0};
     void'(pt.new_s2(2, 24, 1));
     ipa = plan_va(2, 0);
@@ -860,7 +860,7 @@
     wait_idle();
     progress("stage-2 2 MB and 1 GB blocks invalidated by IPA at their last page");
 
-    // Nested: a cached 2 MB stage-2 leaf under 4 KB stage-1 pages, invalidated by IPA at its last page
+    // Nested, a cached 2 MB stage-2 leaf under 4 KB stage-1 pages, invalidated by IPA at its last page
     va = plan_va(3, 0);
     ipa = plan_ipa(3, 0);
     probe_nested(3, 3, va, ipa, plan_pa(3, 1), 64'h4000, PAGE_4K, PAGE_2M);
@@ -879,7 +879,7 @@
     wait_idle();
     progress("2 MB stage-2 leaf invalidated by IPA at its last page");
 
-    // Nested: a 1 GB stage-1 block over 2 MB stage-2 blocks, invalidated by VA at its last page
+    // Nested, a 1 GB stage-1 block over 2 MB stage-2 blocks, invalidated by VA at its last page
     va = plan_va(5, 0);
     probe_nested(5, 5, va, plan_ipa(5, 0), plan_pa(5, 0), 64'h4000_0000, PAGE_1G, PAGE_2M);
     map_window(5, va, plan_ipa(5, 1), plan_pa(5, 1), 64'h4000_0000, PAGE_1G, PAGE_2M);
@@ -898,7 +898,7 @@
     wait_idle();
     progress("1 GB stage-1 block over 2 MB stage-2 blocks invalidated by VA at its last page");
 
-    // Nested: a cached 1 GB stage-2 leaf under 4 KB stage-1 pages, invalidated by IPA at its last page
+    // Nested, a cached 1 GB stage-2 leaf under 4 KB stage-1 pages, invalidated by IPA at its last page
     va = plan_va(6, 0);
     ipa = plan_ipa(6, 0);
     probe_nested(6, 6, va, ipa, plan_pa(6, 0), 64'h4000, PAGE_4K, PAGE_1G);
@@ -913,7 +913,7 @@
     wait_idle();
     progress("1 GB stage-2 leaf invalidated by IPA at its last page");
 
-    // Context 7 at the top of a 48-bit VA: a 2 MB block invalidated at the last page of the range
+    // Context 7 at the top of a 48-bit VA with a 2 MB block invalidated at the last page of the range
     va = 64'hFFFF_FFE0_0000;
     pt.tables[7] = '{default: 0};
     void'(pt.new_s1(7, 16));
@@ -1204,7 +1204,7 @@
     check_all_records();
   endtask
 
-  // Reset from several busy states: o_irq drops, SYNC_STATUS and the records clear, and traffic runs after
+  // Reset from several busy states drops o_irq, clears SYNC_STATUS and the records, and traffic runs after
   task automatic test_probe_reset_states();
     for (int r = 0; r < 4; r++) begin
       bit [31:0] v;
@@ -1436,14 +1436,14 @@
     check_all_records();
   endtask
 
-  // Each permission bit is checked on a TLB hit: an allowed access fills the entry, a refused one on the
-  // same page faults with its stage and level, and an allowed one hits again
+  // Each permission bit is checked on a TLB hit. An allowed access fills the entry, a refused one on the
+  // same page faults with its stage and level, and an allowed one hits again.
   task automatic test_probe_perm_on_hit_each_bit();
     u64_t va;
     short_latency();
     set_ctrl(1);
 
-    // Stage 1: PXN, UXN, privileged only
+    // Stage 1 PXN, UXN and privileged only
     va = plan_va(0, 0);
     pt.tables[0] = '{default: 0};
     void'(pt.new_s1(0, 16));
@@ -1473,7 +1473,7 @@
     axi_write(3, va + 64'h2400, 1, MAX_SIZE, 1, 3'b001, 0);
     wait_idle();
 
-    // Stage 2 alone: XN, read-only, write-only
+    // Stage 2 alone with XN, read-only and write-only
     va = plan_va(1, 0);
     pt.tables[1] = '{default: 0};
     void'(pt.new_s2(1, 24, 1));
@@ -1573,7 +1573,7 @@
     check_all_records();
   endtask
 
-  // Nested: an IPA beyond VT0SZ, on the final IPA and on the first stage-1 table read
+  // Nested IPA beyond VT0SZ, on the final IPA and on the first stage-1 table read
   task automatic test_probe_nested_ipa_size_faults();
     u64_t va;
     short_latency();
@@ -1670,7 +1670,7 @@
     end
   endtask
 
-  // Traffic never waits on a SYNC: hits and misses go downstream while a SYNC is held open
+  // Traffic never waits on a SYNC, so hits and misses go downstream while a SYNC is held open
   task automatic test_probe_traffic_during_sync();
     u64_t va;
     bit [31:0] v;
@@ -1976,7 +1976,7 @@
       u_slave.lat_max = 300;
       rd(2, va + 64'h80, 1);
 
-      // The first round measures when the first SYNC ends; the rest place the second SYNC around it
+      // The first round measures when the first SYNC ends, and the rest place the second SYNC around it
       if (d < 0) begin
         do begin
           reg_read(12'h008, v);
@@ -2005,14 +2005,14 @@
     end
   endtask
 
-  // Start tables smaller than a page sit at the base's own alignment: base bits below the table's size are
-  // ignored, and bits between its size and 4 KB are not
+  // Start tables smaller than a page sit at the base's own alignment. Base bits below the table's size are
+  // ignored, and bits between its size and 4 KB are not.
   task automatic test_probe_small_start_table_base();
     u64_t page;
     short_latency();
     set_ctrl(1);
 
-    // Stage 1, 36-bit VA: a 512-byte start table at offset 0x200 of its page
+    // Stage 1 with a 36-bit VA and a 512-byte start table at offset 0x200 of its page
     pt.tables[0] = '{default: 0};
     page = pt.alloc_pa(4096, 0);
     pt.tables[0].s1_en = 1;
@@ -2024,7 +2024,7 @@
     set_ctx(0);
     set_stream(0, 1, 0);
 
-    // Stage 2, 25-bit IPA from level 2: a 128-byte start table at offset 0x80
+    // Stage 2 with a 25-bit IPA from level 2 and a 128-byte start table at offset 0x80
     pt.tables[1] = '{default: 0};
     page = pt.alloc_pa(4096, 1);
     pt.tables[1].s2_en = 1;
@@ -2036,7 +2036,7 @@
     set_ctx(1);
     set_stream(1, 1, 1);
 
-    // Stage 2, 34-bit IPA from level 2: sixteen concatenated start tables
+    // Stage 2 with a 34-bit IPA from level 2 and sixteen concatenated start tables
     pt.tables[2] = '{default: 0};
     void'(pt.new_s2(2, 30, 0));
     pt.map_s2(2, 64'h0, plan_pa(2, 1), PAGE_4K);
@@ -2065,11 +2065,10 @@
     check_all_records();
   endtask
 
-  // A stage-2 start level above the top of the IPA needs no index bits there. The specification faults only
-  // SL0 = 3 and pairs that need more than 16 start tables, and says a start table with fewer index bits
-  // than it holds uses its first entries, while the reference model faults these pairs too. Each access
-  // therefore accepts both the walk from entry 0 and a stage-2 translation fault at level 0, and the
-  // outcome is printed.
+  // A stage-2 start level above the top of the IPA needs no index bits there. Only SL0 = 3 and pairs that
+  // need more than 16 start tables are bad pairs, and a start table with fewer index bits than it holds
+  // uses its first entries, but the reference model faults these pairs too. Each access therefore accepts
+  // both the walk from entry 0 and a stage-2 translation fault at level 0, and the outcome is printed.
   task automatic test_probe_s2_start_level_above_ipa();
     int real_vt0sz[4] = '{34, 39, 39, 35};
     int sl0[4] = '{1, 1, 2, 2};
@@ -2243,8 +2242,8 @@
   endtask
 
   // A hit refused by its permissions is walked again while the tables are being changed, so the TLB can
-  // hold the old and the new translation of one page until the invalidation; every lookup in between
-  // must give one of the two, never a mixture
+  // hold the old and the new translation of one page until the invalidation. Every lookup in between
+  // must give one of the two, never a mixture.
   task automatic test_probe_refused_hit_refill();
     u64_t va;
     u64_t ipa;
