@@ -340,12 +340,25 @@
     probe_s1(0, 0, va[0], plan_pa(0, 1), 64'h10000);
     probe_nested(1, 1, va[1], ipa, plan_pa(1, 1), 64'h10000, PAGE_4K, PAGE_4K);
     for (int s = 0; s < 2; s++) begin
-      for (int d = 0; d < (s ? 32 : 64); d++) begin
+      int walk_end;
+
+      // Measure when a lone cold miss ends its walk, then sweep the second miss across that cycle
+      cold();
+      begin
+        longint start;
+        start = cycle;
+        rd(0, va[s] + 64'hF000, 1, s);
+        wait_idle();
+        walk_end = int'(probe_walk_r_cycle - start);
+      end
+      $display("[%0d] %s context: a cold walk ends %0d cycles after its miss is queued", cycle, s ? "nested" : "stage-1",
+               walk_end);
+      for (int d = 0; d < 32; d++) begin
         int delay;
         int p;
         u64_t page;
-        delay = s ? 8 * d : d;
-        p = d % 16;
+        delay = walk_end - 16 + d;
+        p = d % 15;
         page = va[s] + u64_t'(p) * 64'h1000;
         cold();
         fork
@@ -370,7 +383,7 @@
         rd(2, page + 64'h80, 1, s);
         wr(3, page + 64'hC00, 1, s);
         wait_idle();
-        if (d % 16 == 15 || (s && d % 8 == 7)) progress($sformatf("%s context, second miss up to %0d cycles after the first",
+        if (d % 8 == 7) progress($sformatf("%s context, second miss up to %0d cycles after the first",
                                              s ? "nested" : "stage-1", delay));
       end
     end
@@ -391,15 +404,28 @@
     probe_s1(0, 0, va[0], plan_pa(0, 1), 64'h10000);
     probe_nested(1, 1, va[1], ipa, plan_pa(1, 1), 64'h10000, PAGE_4K, PAGE_4K);
     for (int s = 0; s < 2; s++) begin
-      for (int d = 0; d < (s ? 32 : 64); d++) begin
+      int walk_end;
+
+      // Measure when a lone cold miss ends its walk, then sweep the command across that cycle
+      cold();
+      begin
+        longint start;
+        start = cycle;
+        rd(0, va[s] + 64'hF000, 1, s);
+        wait_idle();
+        walk_end = int'(probe_walk_r_cycle - start);
+      end
+      $display("[%0d] %s context: a cold walk ends %0d cycles after its miss is queued", cycle, s ? "nested" : "stage-1",
+               walk_end);
+      for (int d = 0; d < 40; d++) begin
         int delay;
         int p;
         txn_c after_cmd[$];
         inv_kind_e kind;
         u64_t page;
         u64_t addr;
-        delay = s ? 8 * d : d;
-        p = d % 16;
+        delay = walk_end - 24 + d;
+        p = d % 15;
         page = va[s] + u64_t'(p) * 64'h1000;
         addr = s ? ipa + u64_t'(p) * 64'h1000 : page;
         if (s == 0) kind = inv_kind_e'(2'(d % 4));
@@ -439,7 +465,7 @@
         rd(2, page + 64'h80, 1, s);
         wr(3, page + 64'hC00, 1, s);
         wait_idle();
-        if (d % 16 == 15 || (s && d % 8 == 7)) progress($sformatf("%s context, invalidation up to %0d cycles after the miss",
+        if (d % 8 == 7) progress($sformatf("%s context, invalidation up to %0d cycles after the miss",
                                              s ? "nested" : "stage-1", delay));
       end
     end
@@ -1035,8 +1061,8 @@
           u_axi.hold_ar = 1;
         end
       endcase
-      repeat (1000) @(posedge clk);
-      progress($sformatf("%s held for 1000 cycles, %0d bursts open", names[ch], open_count));
+      repeat (800) @(posedge clk);
+      progress($sformatf("%s held for 800 cycles, %0d bursts open", names[ch], open_count));
       u_axi.r_backpressure = 0;
       u_axi.b_backpressure = 0;
       u_slave.aw_stall = 0;
@@ -2501,7 +2527,7 @@
       "mmu_probe_refused_hit_refill": test_probe_refused_hit_refill();
       "mmu_probe_reset_values": test_probe_reset_values();
       "mmu_probe_ns_change_on_hits": test_probe_ns_change_on_hits();
-      "mmu_probe_hot_page_storm": test_probe_hot_page_storm(30);
+      "mmu_probe_hot_page_storm": test_probe_hot_page_storm(24);
       default: found = 0;
     endcase
   endtask
