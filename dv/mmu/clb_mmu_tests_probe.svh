@@ -683,10 +683,16 @@
     u_axi.b_backpressure = 20;
     u_slave.r_gap = 10;
     probe_s1(0, 0, plan_va(0, 0), plan_pa(0, 1), 64'h8000);
-    for (int k = 0; k < 2; k++) begin
-      if (k == 0) begin
-        set_ctrl(1);
-        base = plan_va(0, 0);
+    for (int k = 0; k < 3; k++) begin
+      if (k != 1) begin
+        // The third pass sends W data ahead of its AW and keeps reads behind older writes
+        set_ctrl(1, k == 2);
+        u_axi.w_early = (k == 2);
+        base = plan_va(0, 0) + ((k == 2) ? 64'h8000_0000 : 64'h0);
+        if (k == 2) begin
+          probe_s1(0, 0, base, plan_pa(0, 3), 64'h8000);
+          cold();
+        end
       end else begin
         set_ctrl(0);
         base = plan_pa(0, 2);
@@ -701,7 +707,7 @@
       axi_write(9, base + 64'h5000, 15, MAX_SIZE, 0, 3'b011, 0, 1);
 
       // Faulting 256-beat bursts, then passing ones on the same IDs
-      if (k == 0) begin
+      if (k != 1) begin
         axi_read(5, base + 64'h10000, 255, 4, 1, 3'b011, 0);
         axi_write(6, base + 64'h11000, 255, 4, 1, 3'b011, 0);
       end else begin
@@ -711,7 +717,8 @@
       rd(5, base + 64'h6000, 2);
       wr(6, base + 64'h6800, 2);
       wait_idle();
-      progress($sformatf("256-beat bursts with translation %s", k ? "disabled" : "enabled"));
+      progress($sformatf("256-beat bursts with translation %s%s", k == 1 ? "disabled" : "enabled",
+                         k == 2 ? ", W ahead of AW and AR_AFTER_AW set" : ""));
       check_all_records();
     end
   endtask
