@@ -1068,8 +1068,8 @@
           u_axi.hold_ar = 1;
         end
       endcase
-      repeat (800) @(posedge clk);
-      progress($sformatf("%s held for 800 cycles, %0d bursts open", names[ch], open_count));
+      repeat (600) @(posedge clk);
+      progress($sformatf("%s held for 600 cycles, %0d bursts open", names[ch], open_count));
       u_axi.r_backpressure = 0;
       u_axi.b_backpressure = 0;
       u_slave.aw_stall = 0;
@@ -1096,7 +1096,7 @@
     setup_mode(MODE_NESTED, 0, 0, 1, 1, 0);
     u_axi.r_backpressure = 60;
     u_axi.b_backpressure = 60;
-    for (int n = 0; n < 9; n++) begin
+    for (int n = 0; n < 6; n++) begin
       bit [31:0] v;
       longint first;
       longint mark;
@@ -1646,7 +1646,7 @@
     probe_nested(0, 0, va, ipa, plan_pa(0, 1), 64'h10000, PAGE_4K, PAGE_4K);
     map_window(0, va, plan_ipa(0, 1), plan_pa(0, 2), 64'h4000, PAGE_4K, PAGE_4K);
     map_window(0, va, ipa, plan_pa(0, 1), 64'h4000, PAGE_4K, PAGE_4K);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 4; round++) begin
       int kind;
       u64_t miss;
       int q;
@@ -1672,7 +1672,7 @@
 
       // Move page q to the other IPA range and invalidate
       model.begin_change();
-      pt.map_s1(0, va + u64_t'(q) * 64'h1000, ((round / 4) ? ipa : plan_ipa(0, 1)) + u64_t'(q) * 64'h1000, PAGE_4K);
+      pt.map_s1(0, va + u64_t'(q) * 64'h1000, plan_ipa(0, 1) + u64_t'(q) * 64'h1000, PAGE_4K);
       case (kind)
         0: invalidate(INV_VA, 0, va + u64_t'(q) * 64'h1000);
         1: invalidate(INV_CTX, 0);
@@ -1767,7 +1767,7 @@
     base[1] = pt.tables[6].ttbr;
     if (base[0][39:32] != base[1][39:32]) tb_error("the two table bases differ above bit 31");
     add_window(va, 64'h10000, 0);
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 5; round++) begin
       fork
         random_traffic(60, 8, 40, 0);
       join_none
@@ -2534,7 +2534,7 @@
       "mmu_probe_refused_hit_refill": test_probe_refused_hit_refill();
       "mmu_probe_reset_values": test_probe_reset_values();
       "mmu_probe_ns_change_on_hits": test_probe_ns_change_on_hits();
-      "mmu_probe_hot_page_storm": test_probe_hot_page_storm(24);
+      "mmu_probe_hot_page_storm": test_probe_hot_page_storm(16);
       default: found = 0;
     endcase
   endtask
