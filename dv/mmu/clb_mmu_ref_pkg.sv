@@ -389,10 +389,13 @@ package clb_mmu_ref_pkg;
       end
       start = 2 - c.sl0;
       width = ipa_size - level_shift(start);
-      if (width > 13 || width < 1) begin
+      if (width > 13) begin
         r.fault = FAULT_TRANSLATION;
         return r;
       end
+
+      // A start level above the top of the IPA needs no index bits there, so entry 0 is used
+      if (width < 0) width = 0;
       table_bytes = u64_t'(8) << width;
       base = u64_t'(c.vttbr) & ~(table_bytes - 1);
       index = (ipa >> level_shift(start)) & ((u64_t'(1) << width) - 1);

@@ -2099,9 +2099,8 @@
   endtask
 
   // A stage-2 start level above the top of the IPA needs no index bits there. Only SL0 = 3 and pairs that
-  // need more than 16 start tables are bad pairs, and a start table with fewer index bits than it holds
-  // uses its first entries, but the reference model faults these pairs too. Each access therefore accepts
-  // both the walk from entry 0 and a stage-2 translation fault at level 0, and the outcome is printed.
+  // need more than 16 start tables are bad pairs, so every access walks from entry 0 of the start table.
+  // The tables are built for a larger IPA whose start table holds that entry.
   task automatic test_probe_s2_start_level_above_ipa();
     int real_vt0sz[4] = '{34, 39, 39, 35};
     int sl0[4] = '{1, 1, 2, 2};
@@ -2129,7 +2128,6 @@
       top = (u64_t'(1) << (64 - real_vt0sz[k])) - 64'h1000;
       for (int n = 0; n < 2; n++) begin
         txn_c t;
-        ctx_t saved;
         u64_t a;
         a = n ? top + 64'h40 : 64'h40;
         rd(1, a, 1, k);
@@ -2139,12 +2137,6 @@
           tb_error("a read of the probe was not found open");
           continue;
         end
-
-        // Add the walk from entry 0 as an allowed outcome
-        saved = model.cfg.ctx[k];
-        model.cfg.ctx[k].vt0sz = proxy_vt0sz[k];
-        t.outcomes.push_back(model.translate(a, 3'b011, 0, k, 0));
-        model.cfg.ctx[k] = saved;
         wait_idle();
         if (t.issued) walked++;
         else faulted++;
@@ -2153,6 +2145,7 @@
       end
     end
     $display("[%0d] start level above the IPA: %0d accesses walked, %0d faulted", cycle, walked, faulted);
+    if (walked != 8) tb_error($sformatf("%0d of 8 accesses with a start level above the IPA faulted", faulted));
     check_all_records();
   endtask
 
