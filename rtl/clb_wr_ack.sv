@@ -42,10 +42,19 @@ module clb_wr_ack
   logic [NUM_WR-1:0]   fail_grant;
   logic [WR_IDX_W-1:0] fail_idx;
   logic                fail_held;
+  logic                fail_turn_r;
 
-  // CompAcks go first, so a stream of failing lines never delays the chains that wait on the home.
-  // A failing line finishes in a cycle with no CompAck offered. Write lines are split at most one
-  // every two cycles, so CompAcks cannot keep it waiting for long.
+  // A failing line finishes only in a cycle with no CompAck offered. After a CompAck is taken
+  // while a failing line waits, the next cycle is kept free of new offers, so CompAcks and failing
+  // lines alternate and neither can hold the other back for longer than one turn.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_turn_r <= 1'b0;
+    end else begin
+      fail_turn_r <= ack_take && (|i_fail_req);
+    end
+  end
+
   clb_wr_rr #(
     .NUM(NUM_WR)
   ) u_ack_rr (
@@ -53,7 +62,7 @@ module clb_wr_ack
     .i_rst_n (i_rst_n),
     .i_req   (i_ack_req),
     .i_pick  ('0),
-    .i_enable(1'b1),
+    .i_enable(!fail_turn_r),
     .o_valid (o_ack_valid),
     .i_ready (i_ack_ready),
     .o_grant (ack_grant),
@@ -102,10 +111,43 @@ module clb_wr_ack
   assign o_done_last = |(o_done_vec & i_last);
 
 `ifndef SYNTHESIS
+  // Count how long due failing lines have waited and how long the CompAck offer has been refused
+  localparam int WAIT_W = 4;
+
+  logic [WAIT_W-1:0] fail_wait_r;
+  logic [WAIT_W-1:0] ack_refused_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_wait_r   <= '0;
+      ack_refused_r <= '0;
+    end else begin
+      if ((|i_fail_req) && !fail_valid) begin
+        fail_wait_r <= fail_wait_r + WAIT_W'(fail_wait_r != '1);
+      end else begin
+        fail_wait_r <= '0;
+      end
+      if (o_ack_valid && !i_ack_ready) begin
+        ack_refused_r <= ack_refused_r + WAIT_W'(ack_refused_r != '1);
+      end else begin
+        ack_refused_r <= '0;
+      end
+    end
+  end
+
+  // Due failing lines wait behind one CompAck offer at most. With the link refusing a CompAck for
+  // at most two cycles in a row, one of them is done within four cycles.
+  fail_wait_one_offer_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((|i_fail_req) && !fail_valid) |-> (fail_wait_r <= ack_refused_r));
+  fail_turn_after_ack_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_take && (|i_fail_req)) |=> fail_valid);
   ack_fail_exclusive_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ack_valid && fail_valid));
   fail_behind_ack_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((|i_fail_req) && !fail_valid) |-> o_ack_valid);
+  fail_turn_used_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_turn_r |-> (fail_valid && !o_ack_valid));
   ack_held_offered_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_held |-> o_ack_valid);
   fail_never_held_a :
