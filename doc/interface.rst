@@ -169,6 +169,25 @@ line of its chain is done. BRESP is SLVERR when any line failed its check or cam
 and OKAY otherwise. B responses of one ID leave in AW order, even when BREADY is held low while later
 bursts finish.
 
+A failing line is ready to finish once its data is complete, its older chain lines are done and its
+same-line hold is clear. Failing lines and CompAcks take turns. A ready failing line waits for at
+most one CompAck offer, which stays offered until the link takes it, and the cycle after that
+CompAck is taken belongs to the failing lines. Failing lines of different chains that are ready
+together finish in round-robin order of their write trackers. While the link refuses a CompAck for
+at most two cycles in a row, each failing line that finishes first costs at most 4 cycles. With four
+write trackers a ready failing line finishes within 9 cycles (``make formal``, task
+``wr_failtime``).
+
+With BREADY held high and a home that returns a TXRSP credit whenever the bridge holds none, the B
+response of a burst whose every line fails, on an ID with no older outstanding write, is sent at
+most 24 cycles after the later of its last W beat and the CompAck on TXRSP of the last older write
+line of its chain. In strong mode all writes are one chain. This bound is added up from the unit
+proofs in Formal checks, section "Failing bursts at the ports", and it is met with margin only
+when the final line of the burst is the only one still waiting and its write tracker and check
+result are in place when its data completes. Each other line of the burst that is still waiting,
+each failing line of another chain that finishes first and each B response sent first adds to the
+wait, so a long burst, or a burst whose lines wait for write trackers, can exceed it.
+
 Region check
 ------------
 
@@ -365,9 +384,10 @@ Write flow
 5. The bridge sends CompAck with the dbid once the write has its Comp and every older write of its
    chain has been acknowledged or has completed as a failing line. The CompAck always comes after all
    the line's data. From the later of these two events the CompAck is sent within 4 cycles, not
-   counting cycles in which the bridge holds no TXRSP credit or sends another CompAck. Failing lines
-   of other chains never add to this wait, because a failing line finishes only in a cycle in which
-   no CompAck is offered.
+   counting cycles in which the bridge holds no TXRSP credit or sends another CompAck. A failing
+   line of another chain can add at most one cycle for each other CompAck sent during the wait.
+   That cycle is the one in which the other CompAck is on TXRSP, so it is already left out of the
+   count and the 4-cycle bound holds with failing lines.
 
    With a home that returns a TXRSP credit whenever the bridge holds none, the CompAck is on TXRSP
    at most 14 cycles after the later of the Comp on RXRSP and the CompAck of the last older write

@@ -383,7 +383,8 @@ module clb_top_sva
       end
 
       // Time from the later of Comp and the elders' CompAcks to its own CompAck. Only cycles with a TXRSP
-      // credit and no other CompAck count.
+      // credit and no other CompAck count. A failing line's turn after a CompAck falls in the cycle in
+      // which that CompAck is on TXRSP, so it is never counted either.
       for (int n = 0; n < wlines.size(); n++) begin
         bit elders_done;
         elders_done = wlines[n].mode_known;

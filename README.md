@@ -43,8 +43,8 @@ This is release 1.0 of the bridge.
   older write burst that is not yet split takes a read tracker as a pending read, so it never holds
   back later reads.
 - Retry and credit-grant handling per request class, with write credits given by allocation age.
-- CompAcks are sent ahead of failing lines, so a stream of failing writes never delays another
-  chain's CompAck.
+- CompAcks and failing lines take turns, so neither a stream of failing writes nor a stream of
+  CompAcks on other chains can hold back the other for more than one turn.
 - APB4 register file with shadow region registers, commit, fault record and interrupt.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the design review table is in
