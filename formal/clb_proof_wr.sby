@@ -12,6 +12,11 @@ wr_chk prove ck
 wr_split prove sp
 wr_acktime_failing prove trk failing
 wr_done prove trk done
+wr_failtime prove trk failtime
+wr_failtime_cover cover trk failtime
+wr_dstime prove trk dstime
+wr_dstime_cover cover trk dstime
+wr_reqtime prove trk reqtime
 wr_acktime_chk prove trk chk2
 wr_acktime_chk_cover cover trk chk2
 wr_order_cover cover trk order
@@ -37,35 +42,46 @@ wd: depth 8
 wd2: depth 8
 ck: depth 8
 sp: depth 8
+wr_failtime: depth 14
+wr_dstime: depth 16
+wr_reqtime: depth 26
 cover: depth 24
-wr_acktime: timeout 360
-wr_acktime_chk: timeout 360
-wr_acktime_failing: timeout 360
+wr_acktime: depth 16
+wr_acktime_chk: depth 16
+wr_acktime_failing: depth 16
 wr_done: timeout 360
 wr_acktime_chk_cover: depth 28
+wr_failtime_cover: depth 28
+wr_dstime_cover: depth 28
 
 [engines]
 cover: smtbmc yices
 wr_order: smtbmc yices
 wr_fail: smtbmc yices
-wr_acktime: abc pdr
-wr_acktime_chk: abc pdr
+wr_acktime: smtbmc yices
+wr_acktime_chk: smtbmc yices
 wr_done: abc pdr
 wr_bresp: smtbmc yices
 wr_btime: smtbmc yices
 wr_link: smtbmc yices
 wr_ackgap: smtbmc yices
-wr_acktime_failing: abc pdr
+wr_acktime_failing: smtbmc yices
 wr_wdat: smtbmc yices
 wr_wdone: smtbmc yices
 wr_chk: smtbmc yices
 wr_split: smtbmc yices
+wr_failtime: smtbmc yices
+wr_dstime: smtbmc yices
+wr_reqtime: smtbmc yices
 
 [script]
 order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 fail: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIL -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 acktime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_FAILING -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=12
+failtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAILTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G FAIL_BOUND=10
+dstime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIR -D CLB_PROOF_WR_DSTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G DSEND_BOUND=12
+reqtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIR -D CLB_PROOF_WR_REQTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G REQ_BOUND=24
 done: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_DONE -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 chk2: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_CHK2 -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=12
 bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt

@@ -1,5 +1,9 @@
 // Write tracker proof harness
 
+`ifdef CLB_PROOF_WR_DONE
+`define CLB_PROOF_WR_FAIR
+`endif
+
 module clb_proof_wr_trk
   import clb_pkg::*;
   import clb_link_pkg::*;
@@ -12,6 +16,9 @@ module clb_proof_wr_trk
   parameter int READY_BOUND = 2,
   parameter int ACK_BOUND = 11,
   parameter int ACK_GAP = 2,
+  parameter int FAIL_BOUND = 10,
+  parameter int DSEND_BOUND = 12,
+  parameter int REQ_BOUND = 24,
   parameter int DONE_BOUND = 64,
   parameter bit FAIR = 1'b0,
   localparam int WR_IDX_W = $clog2(NUM_WR),
@@ -265,7 +272,7 @@ module clb_proof_wr_trk
       assume (o_free_valid);
       assume (32'(i_alloc_desc.id) < NUM_IDS);
     end
-`ifdef CLB_PROOF_WR_DONE
+`ifdef CLB_PROOF_WR_FAIR
     if (i_alloc_wr && i_hold_valid) begin
       assume (busy_r[i_hold_idx] && !geq_r[i_hold_idx] && !o_geq_vec[i_hold_idx] && !o_done_vec[i_hold_idx]);
     end
@@ -335,6 +342,66 @@ module clb_proof_wr_trk
     end
   end
 
+  // Failing line time: a failing line whose data is complete, whose elders are all done and whose
+  // hold is clear is done within FAIL_BOUND cycles under the same link
+  logic [NUM_WR-1:0]      fail_due;
+  logic [NUM_WR-1:0][4:0] fail_wait_r;
+  logic [NUM_WR-1:0]      fail_at_bound;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      fail_due[t]      = busy_r[t] && checked_r[t] && failed_r[t] && data_r[t] && (elders_r[t] == '0) && geq_r[t];
+      fail_at_bound[t] = (32'(fail_wait_r[t]) == FAIL_BOUND - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_wait_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_WR; t++) begin
+        fail_wait_r[t] <= (fail_due[t] && !o_done_vec[t]) ? fail_wait_r[t] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // Stages of the progress proof: a granted line's data send is taken within DSEND_BOUND cycles,
+  // and a line that may send its first request, or that was retried, has its request taken within
+  // REQ_BOUND cycles
+  logic [NUM_WR-1:0]      req_due;
+  logic [NUM_WR-1:0]      dsend_due;
+  logic [NUM_WR-1:0][4:0] dsend_time_r;
+  logic [NUM_WR-1:0][4:0] req_time_r;
+  logic [NUM_WR-1:0]      dsend_at_bound;
+  logic [NUM_WR-1:0]      req_at_bound;
+
+  always_comb begin
+    for (int t = 0; t < NUM_WR; t++) begin
+      req_due[t]        = u_dut.new_elig[t] || (busy_r[t] && (home_r[t] == H_RETRIED));
+      dsend_due[t]      = busy_r[t] && (home_r[t] == H_GRANTED) && !sent_data_r[t];
+      dsend_at_bound[t] = (32'(dsend_time_r[t]) == DSEND_BOUND - 1);
+      req_at_bound[t]   = (32'(req_time_r[t]) == REQ_BOUND - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dsend_time_r <= '0;
+      req_time_r   <= '0;
+    end else begin
+      for (int t = 0; t < NUM_WR; t++) begin
+        dsend_time_r[t] <= (dsend_due[t] && !dsend_take_vec[t]) ? dsend_time_r[t] + 1'b1 : '0;
+        req_time_r[t]   <= (req_due[t] && !req_take_vec[t]) ? req_time_r[t] + 1'b1 : '0;
+      end
+    end
+  end
+
+`ifdef CLB_PROOF_WR_FAILTIME
+  always_comb begin
+    if (32'(ack_gap_r) >= ACK_GAP) assume (i_ack_ready);
+  end
+`endif
+
 `ifdef CLB_PROOF_WR_ACKTIME
   always_comb begin
     if (32'(ack_gap_r) >= ACK_GAP) assume (i_ack_ready);
@@ -384,7 +451,7 @@ module clb_proof_wr_trk
     end
   end
 
-`ifdef CLB_PROOF_WR_DONE
+`ifdef CLB_PROOF_WR_FAIR
   always_comb begin
     for (int t = 0; t < NUM_WR; t++) begin
       if (busy_r[t] && !checked_r[t] && (32'(age_r[t]) >= CHK_BOUND)) assume (chk_vec[t]);
@@ -460,11 +527,37 @@ module clb_proof_wr_trk
         assert (32'(ack_wait_r[t]) < ACK_BOUND);
         if (!ack_due[t]) assert (ack_wait_r[t] == '0);
       end
+`ifndef CLB_PROOF_WR_ACK_CHK2
+`ifndef CLB_PROOF_WR_ACK_FAILING
+      // Keep failing lines out of the induction start, as the checker passes every line
+      assert ((busy_r & checked_r & failed_r) == '0);
+`endif
+`endif
 `endif
 `ifdef CLB_PROOF_WR_DONE
       for (int t = 0; t < NUM_WR; t++) begin
         assert (32'(age_r[t]) < DONE_BOUND);
       end
+`endif
+`ifdef CLB_PROOF_WR_DSTIME
+      for (int t = 0; t < NUM_WR; t++) begin
+        assert (32'(dsend_time_r[t]) < DSEND_BOUND);
+        if (!dsend_due[t]) assert (dsend_time_r[t] == '0);
+      end
+`endif
+`ifdef CLB_PROOF_WR_REQTIME
+      for (int t = 0; t < NUM_WR; t++) begin
+        assert (32'(req_time_r[t]) < REQ_BOUND);
+        if (!req_due[t]) assert (req_time_r[t] == '0);
+      end
+`endif
+`ifdef CLB_PROOF_WR_FAILTIME
+      for (int t = 0; t < NUM_WR; t++) begin
+        assert (32'(fail_wait_r[t]) < FAIL_BOUND);
+        if (!fail_due[t]) assert (fail_wait_r[t] == '0);
+        if (fail_due[t]) assert (u_dut.fail_req[t]);
+      end
+      if (u_dut.u_ack.fail_turn_r) assert (u_dut.fail_req != '0);
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       // An offer not taken stays, unchanged, and a resend never allows a retry
@@ -572,6 +665,16 @@ module clb_proof_wr_trk
 `ifdef CLB_PROOF_WR_ACKTIME
       cover ((ack_wait_r != '0) && (o_done_vec != '0) && ack_take && ((o_done_vec & had_elders_r) != '0));
       cover ((o_done_vec & ack_at_bound) != '0);
+`endif
+`ifdef CLB_PROOF_WR_DSTIME
+      cover ((dsend_take_vec & dsend_at_bound) != '0);
+`endif
+`ifdef CLB_PROOF_WR_REQTIME
+      cover ((req_take_vec & req_at_bound) != '0);
+`endif
+`ifdef CLB_PROOF_WR_FAILTIME
+      cover (u_dut.u_ack.fail_turn_r && ((o_done_vec & fail_due & had_elders_r) != '0));
+      cover ((o_done_vec & fail_at_bound) != '0);
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       cover (o_req_valid && i_req_ready && (failed_r != '0) && !o_req_resend);
