@@ -89,6 +89,7 @@ module clb_top_sva
     bit                     comp;
     bit                     acked;
     int                     wait_cycles;
+    bit                     wait_prev;
     logic [TXN_ID_W-1:0]    txn;
     logic [DBID_W-1:0]      dbid;
   } wline_t;
@@ -210,6 +211,7 @@ module clb_top_sva
     wline_t entry;
     rburst_t rentry;
     int hit;
+    int ack_hit;
     int b_burst;
 
     req_unmatched_r <= 0;
@@ -364,6 +366,7 @@ module clb_top_sva
       end
 
       // CompAck order within the chain
+      ack_hit = -1;
       if (o_txrsp_valid) begin
         hit = -1;
         foreach (wlines[n]) begin
@@ -379,23 +382,27 @@ module clb_top_sva
             end
           end
           wlines[hit].acked = 1;
+          ack_hit = hit;
         end
       end
 
       // Time from the later of Comp and the elders' CompAcks to its own CompAck. Only cycles with a TXRSP
-      // credit and no other CompAck count. A failing line's turn after a CompAck falls in the cycle in
-      // which that CompAck is on TXRSP, so it is never counted either.
+      // credit count, and not those in which another CompAck is on TXRSP or is taken by the link, one
+      // cycle earlier. A cycle is therefore counted one cycle late, once the next TXRSP flit is seen. A
+      // failing line's turn after a CompAck falls in the cycle in which that CompAck is on TXRSP.
       for (int n = 0; n < wlines.size(); n++) begin
         bit elders_done;
         elders_done = wlines[n].mode_known;
         for (int m = 0; m < n; m++) begin
           if ((wlines[n].strong_mode || (wlines[m].id == wlines[n].id)) && !wlines[m].acked) elders_done = 0;
         end
-        if (wlines[n].comp && !wlines[n].acked && elders_done && (txrsp_credits > 0) && !o_txrsp_valid) begin
+        if (wlines[n].wait_prev && !(o_txrsp_valid && (ack_hit != n))) begin
           wlines[n].wait_cycles++;
           if (wlines[n].wait_cycles > ACK_BOUND) ack_late_r <= 1;
           if (wlines[n].wait_cycles > ack_wait_max) ack_wait_max = wlines[n].wait_cycles;
         end
+        wlines[n].wait_prev = wlines[n].comp && !wlines[n].acked && elders_done && (txrsp_credits > 0)
+                              && !o_txrsp_valid;
       end
       txrsp_credits = txrsp_credits + int'(i_txrsp_lcrd) - int'(o_txrsp_valid);
 
