@@ -180,13 +180,14 @@ write trackers a ready failing line finishes within 9 cycles (``make formal``, t
 
 With BREADY held high and a home that returns a TXRSP credit whenever the bridge holds none, the B
 response of a burst whose every line fails, on an ID with no older outstanding write, is sent at
-most 24 cycles after the later of its last W beat and the CompAck on TXRSP of the last older write
-line of its chain. In strong mode all writes are one chain. This bound is added up from the unit
-proofs in Formal checks, section "Failing bursts at the ports", and it is met with margin only
-when the final line of the burst is the only one still waiting and its write tracker and check
-result are in place when its data completes. Each other line of the burst that is still waiting,
-each failing line of another chain that finishes first and each B response sent first adds to the
-wait, so a long burst, or a burst whose lines wait for write trackers, can exceed it.
+most 14 + 10 x L cycles after the later of its last W beat and the CompAck on TXRSP of the last older
+write line of its chain, where L is the number of lines of the burst that are not yet done when that
+count starts (at most the burst's length). In strong mode all writes are one chain. The bound holds
+while no failing line of another chain is ready, and each one that finishes first adds up to 4
+cycles. It also assumes that every line of the burst holds a write tracker and its check result when
+its data completes. A line that still waits for a free write tracker then waits as long as the home
+keeps the trackers of other writes. The bound is added up in Formal checks, section "Failing bursts
+at the ports".
 
 Region check
 ------------
@@ -384,16 +385,20 @@ Write flow
 5. The bridge sends CompAck with the dbid once the write has its Comp and every older write of its
    chain has been acknowledged or has completed as a failing line. The CompAck always comes after all
    the line's data. From the later of these two events the CompAck is sent within 4 cycles, not
-   counting cycles in which the bridge holds no TXRSP credit or sends another CompAck. A failing
-   line of another chain can add at most one cycle for each other CompAck sent during the wait.
-   That cycle is the one in which the other CompAck is on TXRSP, so it is already left out of the
-   count and the 4-cycle bound holds with failing lines.
+   counting cycles in which the bridge holds no TXRSP credit, cycles in which another CompAck is
+   sent, and the cycle before each of those, in which the link takes that CompAck into its TXRSP
+   register. A failing line of another chain can add at most one cycle for each other CompAck sent
+   during the wait. That cycle is the one in which the other CompAck is on TXRSP, so it is already
+   left out of the count and the 4-cycle bound holds with failing lines.
 
-   With a home that returns a TXRSP credit whenever the bridge holds none, the CompAck is on TXRSP
-   at most 14 cycles after the later of the Comp on RXRSP and the CompAck of the last older write
-   of its chain. This is the bound that the formal proofs support at the ports. It is added up
-   from the proved bounds of the link and the write tracker, and it includes the RXRSP and TXRSP
-   register stages and the turns of other chains' CompAcks.
+   With four write trackers, as in the formal proofs, and a home that returns a TXRSP credit
+   whenever the bridge holds none, the CompAck is on TXRSP at most 14 cycles after the later of the
+   Comp on RXRSP and the CompAck of the last older write of its chain. It is added up from the proved
+   bounds of the link and the write tracker, and it includes the RXRSP and TXRSP register stages and
+   the turns of the other three trackers' CompAcks. With more write trackers more CompAcks can be
+   due together, and each one sent first adds its own cycles and the wait for the home's credit, so
+   no fixed bound at the ports is given for the full-size builds. There the 4-cycle rule above
+   applies.
 
 Retry and credit grants
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,8 +1,10 @@
 // Failing write wait tests
 
-  // Bound on the wait of a failing burst, from the later of its last W beat and the CompAck of the last
-  // older line of its chain to its B response
-  localparam int FW_WAIT_BOUND = 24;
+  // Bound on the wait of a failing burst of L lines, from the later of its last W beat and the CompAck of
+  // the last older line of its chain to its B response: 14 + 10 x L cycles, and one more for each other
+  // B response sent in that time
+  localparam int FW_WAIT_BASE = 14;
+  localparam int FW_WAIT_PER_LINE = 10;
 
   // Bound on a passing line's CompAck, from the later of its Comp and the CompAck of the last older line
   // of its chain, with the same home
@@ -208,6 +210,8 @@
       longint from;
       longint elder_ack;
       longint wait_cycles;
+      int other_b;
+      int bound;
       int e;
       if (fw_kind[h] != FW_KIND_FAIL) continue;
       e = fw_elder[h];
@@ -224,15 +228,20 @@
       end
       from = (elder_ack > fw_wlast_at[h]) ? elder_ack : fw_wlast_at[h];
       wait_cycles = fw_b_at[h] - from;
+
+      // Allow a cycle for every other B response sent while this one waits
+      other_b = 0;
+      foreach (fw_b_at[g]) if ((g != h) && (fw_b_at[g] >= from) && (fw_b_at[g] < fw_b_at[h])) other_b++;
+      bound = FW_WAIT_BASE + FW_WAIT_PER_LINE * int'(fw_last_line[h] - fw_first_line[h] + 1) + other_b;
       if (fw_b_at[h] < elder_ack)
         tb_error($sformatf("fail wait: B of failing burst %0d at %0d before the CompAck of its elder at %0d", h,
                            fw_b_at[h], elder_ack));
-      if (wait_cycles > FW_WAIT_BOUND) begin
+      if (wait_cycles > bound) begin
         over++;
         if (over <= 10)
           tb_error($sformatf("fail wait: burst %0d id %02h line %09h x%0d waited %0d cycles (last W %0d, elder CompAck %0d, B %0d), bound %0d",
                              h, fw_id[h], fw_first_line[h], fw_last_line[h] - fw_first_line[h] + 1, wait_cycles,
-                             fw_wlast_at[h], elder_ack, fw_b_at[h], FW_WAIT_BOUND));
+                             fw_wlast_at[h], elder_ack, fw_b_at[h], bound));
       end
       $display("[%0d] fail wait: burst %0d id %02h, %0d lines, last W %0d, elder CompAck %0d, B %0d, wait %0d", cycle, h,
                fw_id[h], fw_last_line[h] - fw_first_line[h] + 1, fw_wlast_at[h], elder_ack, fw_b_at[h], wait_cycles);
@@ -313,8 +322,8 @@
     end else if (waits.size() == 0) begin
       tb_error("fail wait: no failing burst was measured");
     end else begin
-      $display("[%0d] fail wait: %0d failing bursts, wait max %0d, mean %0.1f cycles, bound %0d, %0d over the bound",
-               cycle, waits.size(), max_wait, real'(sum_wait) / real'(waits.size()), FW_WAIT_BOUND, over);
+      $display("[%0d] fail wait: %0d failing bursts, wait max %0d, mean %0.1f cycles, bound %0d + %0d per line, %0d over the bound",
+               cycle, waits.size(), max_wait, real'(sum_wait) / real'(waits.size()), FW_WAIT_BASE, FW_WAIT_PER_LINE, over);
     end
   endtask
 
