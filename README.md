@@ -212,7 +212,8 @@ in every simulation of `make test` and `make coverage`.
 | Every accepted burst gets exactly one response | at most one, and none without one: `wr_bresp`, `rd_resp`, `rd_split`, k-induction. Gets one, written as a bounded-response safety property under a fair BREADY and RREADY: `wr_btime` (B within 17 cycles of the last line) and `rd_live` (a line's beats within 2n+1 cycles) | 15 (writes), 20 (reads) | `make formal` |
 | Each ID's read data returns in order | `rd_order` on `clb_rd_order`, `rd_recv`, `rd_lane`, k-induction | not run (see known issues) | `make formal` |
 | Every request carries the tag that was checked for its line | `rd_tag`, `chk_wr_tag`, `chk_link`, k-induction | 20 steps each class | `make formal` |
-| A write whose elders are acknowledged is acknowledged within a stated bound | `wr_acktime`, `wr_acktime_chk`, `wr_acktime_failing` (ABC `pdr`): 11 cycles at the tracker, 14 at the ports | 8 cycles, 28 steps | `make formal` |
+| A write whose elders are acknowledged is acknowledged within a stated bound | `wr_acktime`, `wr_acktime_chk`, `wr_acktime_failing`, k-induction: 11 cycles at the tracker, 14 at the ports with four write trackers | 8 cycles, 28 steps | `make formal` |
+| A failing line that is ready to finish is done within a stated bound | `wr_failtime` on `clb_wr_trk`, k-induction: 9 cycles with four write trackers | | `make formal` |
 | A line checked before and after a commit is judged by the table the specification assigns it, with APB writes free | `chk_commit` on `clb_check`, k-induction | | `make formal` |
 | The units' own assertions | | 10 steps | `make formal` |
 
@@ -257,15 +258,23 @@ pending reads are not in it. `make model` was not run again after the tracker sp
   is proved on the read units instead.
 - The unit proofs leave some links of the chain argued rather than proved: the AR queue and
   allocation mux in `clb_axi_req`, data values through the reorder buffer's banks, that the home
-  answers only what it was sent, the write tracker's progress (`wr_done`, outside the default list:
-  k-induction lacked an invariant that bounds a line's age by its elders' ages, and ABC `pdr` was
-  still open at frame 54 after six minutes), so the "gets one response" half is proved from the B
-  table and the R sequencer onward only.
+  answers only what it was sent, and the write tracker's progress (`wr_done`, outside the default
+  list). A second attempt split that progress into stages. The data send (`wr_dstime`, 11 cycles)
+  and the finish of a failing line (`wr_failtime`, 9 cycles) are proved, but the request stage
+  (`wr_reqtime`) is not: a bound of 16 cycles failed its induction step, and 24 cycles did not finish
+  in 5 minutes. The "gets one response" half is therefore proved from the B table and the R
+  sequencer onward only.
 - The whole-bridge `acktime` check bounds the CompAck wait at 8 cycles to a depth of 28 steps, but the
-  unit proofs support only 14 cycles at the ports. The specification states 14 as the proved bound.
-- A failing write line waits while CompAcks are offered back to back, or while a CompAck waits for a
-  TXRSP credit. The wait is bounded by the split rate of one line per two cycles, by argument, and no
-  test measures it.
+  unit proofs support only 14 cycles at the ports, for four write trackers. The full-size builds have
+  no fixed CompAck bound at the ports, only the 4-cycle rule that leaves out cycles without a TXRSP
+  credit or with another CompAck. With a home that returns a TXRSP credit only when the bridge holds
+  none, a CompAck of the large build waited up to 54 cycles behind other chains' CompAcks
+  (`test_ack_wait_credit_on_empty`, listed as `known-fail` against 14 cycles).
+- The B response of a failing burst is bounded (14 + 10 cycles per line) only while each of its lines
+  holds a write tracker when its data completes. A line that still waits for a free tracker waits as
+  long as the home keeps the trackers of other writes. The 9-cycle wait of a ready failing line is
+  proved for four write trackers only, and in the full-size builds each failing line of another chain
+  served first adds up to 4 cycles, which no proof covers.
 - The MMU's one-context-per-stream read bandwidth misses 95% on one of four listed seeds
   (`mmu_perf_read_bw_ctx8`, seed 186, 92.6%, listed as `known-fail`). Demand walks keep the four walk
   slots busy about half the time, so the prefetch cannot get ahead.
