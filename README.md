@@ -241,7 +241,8 @@ their halo). The reset is timed from the clock tree on. The layout took 12 min 1
 `make model` runs eight protocol model checks, and all eight give their expected result: the message
 model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
 ordering rule fails. The cycle model covers the write tracker pipeline only, so the read hazard and
-pending reads are not in it. `make model` was not run again after the tracker split.
+pending reads are not in it, and neither are the turns of CompAcks and failing lines. The eight
+checks were run again on the current RTL, with four threads, and took under eight minutes.
 
 ## Known issues
 
