@@ -239,7 +239,8 @@ directed case that hung under the first version of the release rule.
 Code review
 -----------
 
-A review of the RTL and the testbench, after the block first ran end to end, found these faults.
+A review of the RTL and the testbench, after the block first ran end to end, found these faults. C6
+and C7 were found later, by reasoning and by tests of failing writes beside a stream of CompAcks.
 
 .. list-table::
    :header-rows: 1
@@ -284,6 +285,23 @@ A review of the RTL and the testbench, after the block first ran end to end, fou
      - minor
      - The read is a decoded AND-OR over exactly the entries of the array.
      - ``make elab`` (no warning)
+   * - C6
+     - Weak mode, large build. Four IDs write at full rate, the home returns a TXRSP credit only when
+       the bridge holds none, and a one-line burst on a fifth ID fails its region check. CompAcks
+       always went ahead of failing lines and each stayed offered until a credit came, so they never
+       paused, and the failing burst's B came only after the traffic stopped (4,131 cycles).
+     - major
+     - After a CompAck is taken while a failing line is ready, the next cycle belongs to the failing
+       lines, so the two take turns. The wait is proved at four write trackers (``wr_failtime``).
+     - ``test_fail_wait_beside_ack_stream``, ``test_fail_wait_comp_bursts``
+   * - C7
+     - The same home. The specification's 4-cycle CompAck rule counted the cycle in which the link
+       takes another CompAck into its TXRSP register, so a CompAck behind others broke it, and the
+       14-cycle bound at the ports held only for four write trackers.
+     - minor
+     - The rule leaves that cycle out, as the SVA checker now does, and the 14-cycle bound is stated
+       for four write trackers only.
+     - ``test_ack_wait_credit_on_empty``
 
 Review of the system MMU plan
 -----------------------------
