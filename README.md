@@ -224,16 +224,16 @@ The full-size design is synthesized and timed by `make synth`. It has about 200,
 (`CLB_SIZE=reduced`): DATA_W=256, NUM_RD=18, NUM_WR=8, NUM_REGIONS=2. That is the smallest size that
 keeps the 256-bit data path and maps both buffers to fakeram7_64x256 macros (seven macros, placed with
 their halo). The reset is timed from the clock tree on. The layout took 12 min 16 s on two cores
-(`PNR_CORES=2`).
+(`PNR_CORES=2`) and 3 min 16 s on four (`PNR_CORES=4`) with the machine otherwise lightly loaded.
 
 | Figure | Required | Measured | Target of make |
 |---|---|---|---|
-| Cells after layout | none | 71,697 standard cells, 7 RAM macros (55,744 after synthesis, 14,205 of them registers) | `make pnr` |
-| Area and utilization | none | 9,562.4 um2 of cells, 10,892.7 um2 of macros, 43.3% | `make pnr` |
-| Routed nets, router DRC | all routed, no violation | 74,055 of 74,055, 0 | `make pnr` |
-| Setup slack, WC and BC | 0 ps or more | +311.8 ps and +755.9 ps, no negative slack | `make pnr` |
-| Hold slack, WC and BC | 0 ps or more | +61.3 ps and +10.7 ps, no negative slack | `make pnr` |
-| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 93 s on two threads | `make eq` |
+| Cells after layout | none | 70,415 standard cells, 7 RAM macros (55,588 after synthesis, 14,206 of them registers) | `make pnr` |
+| Area and utilization | none | 9,466.5 um2 of cells, 10,892.7 um2 of macros, 43.2% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 72,789 of 72,789, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +342.9 ps and +767.0 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +62.5 ps and +9.0 ps, no negative slack | `make pnr` |
+| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 19 s on four threads | `make eq` |
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
 | Control outputs after reset, from X | all known | all known from the third clock edge of reset | `make gls` |
@@ -251,7 +251,7 @@ checks were run again on the current RTL, with four threads, and took under eigh
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
   states this as a rule for the masters, and `test_pend_held_reads_one_free` runs the largest legal
   case.
-- The reduced layout has 55,744 cells after synthesis, above the 40,000 cells at which a block is laid
+- The reduced layout has 55,588 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
 - The whole-bridge checks of `make formal` are bounded. The whole-bridge read order check is not in
