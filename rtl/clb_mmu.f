@@ -11,6 +11,9 @@ rtl/clb_mmu_ptw.sv
 rtl/clb_mmu_req_idt.sv
 rtl/clb_mmu_req_age.sv
 rtl/clb_mmu_req_walk.sv
+rtl/clb_mmu_req_entry.sv
+rtl/clb_mmu_req_issue.sv
+rtl/clb_mmu_req_fault.sv
 rtl/clb_mmu_req.sv
 rtl/clb_mmu_wdat.sv
 rtl/clb_mmu_resp.sv
