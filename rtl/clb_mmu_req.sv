@@ -95,11 +95,11 @@ module clb_mmu_req
   localparam int IDT_CNT_W = 8;
 
   // Entries
-  logic [NUM_Q-1:0]                 valid_r;
-  logic [NUM_Q-1:0]                 translated_r;
-  logic [NUM_Q-1:0]                 reported_r;
-  logic [NUM_Q-1:0]                 gen_r;
-  logic [NUM_Q-1:0]                 pf_en_r;
+  logic [NUM_Q-1:0]                 entry_valid;
+  logic [NUM_Q-1:0]                 entry_translated;
+  logic [NUM_Q-1:0]                 entry_reported;
+  logic [NUM_Q-1:0]                 entry_gen;
+  logic [NUM_Q-1:0]                 entry_pf_en;
   logic [NUM_Q-1:0][CTX_W-1:0]      entry_ctx;
   logic [NUM_Q-1:0][ID_W-1:0]       entry_id;
   logic [NUM_Q-1:0][VPN_W-1:0]      entry_vpn;
@@ -205,13 +205,13 @@ module clb_mmu_req
 
   // Take the lowest free entry, and note the older entries of the same ID
   assign accept     = i_avalid && o_aready;
-  assign free_vec   = ~valid_r;
+  assign free_vec   = ~entry_valid;
   assign alloc_slot = free_vec & (~free_vec + 1'b1);
   assign alloc_vec  = accept ? alloc_slot : '0;
 
   always_comb begin
     for (int j = 0; j < NUM_Q; j++) begin
-      same_id[j] = valid_r[j] && (entry_id[j] == i_aid);
+      same_id[j] = entry_valid[j] && (entry_id[j] == i_aid);
     end
   end
 
@@ -262,11 +262,11 @@ module clb_mmu_req
     .i_cancel_valid(out_cancel),
     .i_cancel_sel(out_sel),
     .i_report_sel(report_sel),
-    .o_valid(valid_r),
-    .o_translated(translated_r),
-    .o_reported(reported_r),
-    .o_gen(gen_r),
-    .o_pf_en(pf_en_r),
+    .o_valid(entry_valid),
+    .o_translated(entry_translated),
+    .o_reported(entry_reported),
+    .o_gen(entry_gen),
+    .o_pf_en(entry_pf_en),
     .o_ctx(entry_ctx),
     .o_id(entry_id),
     .o_vpn(entry_vpn),
@@ -334,7 +334,7 @@ module clb_mmu_req
   assign result_ready = (result_ok && !i_inv_valid) ? result_vec : '0;
 
   // Walk requests, oldest miss first, and a first-use hint for the prefetcher
-  assign hint_set = i_lookup_hit && i_lookup_first_use && (|(result_vec & pf_en_r));
+  assign hint_set = i_lookup_hit && i_lookup_first_use && (|(result_vec & entry_pf_en));
 
   always_comb begin
     hint_ctx = '0;
@@ -375,16 +375,16 @@ module clb_mmu_req
   ) u_issue (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(valid_r),
+    .i_valid(entry_valid),
     .i_ready(ready_vec),
     .i_issued(issued_vec),
-    .i_translated(translated_r),
+    .i_translated(entry_translated),
     .i_older(older),
     .i_id_head(id_head),
     .i_idt_ok(idt_issue_ok),
     .i_aw_ok(aw_ok),
     .i_err_busy(err_busy),
-    .i_gen(gen_r),
+    .i_gen(entry_gen),
     .i_id(entry_id),
     .i_offset(entry_offset),
     .i_len(entry_len),
@@ -427,7 +427,7 @@ module clb_mmu_req
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_fault(fault_vec),
-    .i_reported(reported_r),
+    .i_reported(entry_reported),
     .i_older(older),
     .i_head(head_vec),
     .i_id_head(id_head),
@@ -435,7 +435,7 @@ module clb_mmu_req
     .i_aw_ok(aw_ok),
     .i_idt_ok(idt_err_ok),
     .i_issue_busy(issue_busy),
-    .i_gen(gen_r),
+    .i_gen(entry_gen),
     .i_id(entry_id),
     .i_len(entry_len),
     .i_rec(entry_fault_rec),
@@ -470,7 +470,7 @@ module clb_mmu_req
   ) u_age (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(valid_r),
+    .i_valid(entry_valid),
     .i_alloc(alloc_vec),
     .i_same_id(same_id),
     .i_leave(leave),
@@ -486,7 +486,7 @@ module clb_mmu_req
     if (!i_rst_n) begin
       aready_r <= 1'b0;
     end else begin
-      aready_r <= (!(&(valid_r | alloc_vec)) || issue_leave || out_commit || err_go) && !i_inv_valid
+      aready_r <= (!(&(entry_valid | alloc_vec)) || issue_leave || out_commit || err_go) && !i_inv_valid
                   && !(|(relook_vec & ~relook_take));
     end
   end
@@ -502,9 +502,9 @@ module clb_mmu_req
   ) u_idt (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_entry_valid(valid_r),
+    .i_entry_valid(entry_valid),
     .i_entry_id(entry_id),
-    .i_entry_gen(gen_r),
+    .i_entry_gen(entry_gen),
     .i_entry_same(same_pair),
     .i_alloc(alloc_vec),
     .i_alloc_id(i_aid),
@@ -529,8 +529,8 @@ module clb_mmu_req
     .o_gen_busy(idt_gen_busy)
   );
 
-  assign o_gen_busy[0] = idt_gen_busy[0] || (|(valid_r & ~gen_r));
-  assign o_gen_busy[1] = idt_gen_busy[1] || (|(valid_r & gen_r));
+  assign o_gen_busy[0] = idt_gen_busy[0] || (|(entry_valid & ~entry_gen));
+  assign o_gen_busy[1] = idt_gen_busy[1] || (|(entry_valid & entry_gen));
 
   // AW progress for CTRL.AR_AFTER_AW, counted on the downstream handshake or the fault hand-off
   assign aw_out = out_handshake || err_go;
@@ -556,7 +556,7 @@ module clb_mmu_req
     dep_ok = 1'b1;
     for (int i = 0; i < NUM_Q; i++) begin
       for (int j = 0; j < NUM_Q; j++) begin
-        if (valid_r[i] && valid_r[j] && older[i][j] && (entry_id[i] == entry_id[j]) && id_head[i]) begin
+        if (entry_valid[i] && entry_valid[j] && older[i][j] && (entry_id[i] == entry_id[j]) && id_head[i]) begin
           dep_ok = 1'b0;
         end
       end
@@ -576,11 +576,12 @@ module clb_mmu_req
 
   // A burst is accepted only into a free entry
   accept_free_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_aready |-> !(&valid_r));
+    o_aready |-> !(&entry_valid));
 
   // Ready from the departure count agrees with the next free entries
   ready_count_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!(&(valid_r | alloc_vec)) || issue_leave || out_commit || err_go) == !(&((valid_r & ~leave) | alloc_vec)));
+    (!(&(entry_valid | alloc_vec)) || issue_leave || out_commit || err_go)
+      == !(&((entry_valid & ~leave) | alloc_vec)));
 
   dep_ok_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dep_ok);
