@@ -41,7 +41,6 @@ module clb_mmu_req_walk
   logic             load;
   logic [IDX_W-1:0] take_idx;
 
-  // OR-encode a vector that is one-hot or zero
   // Pick the oldest waiting entry
   always_comb begin
     for (int i = 0; i < NUM_Q; i++) begin
