@@ -166,8 +166,8 @@ are listed in `tools/README.rst`.
 | Branch coverage of the RTL | 90% | 97.7% (large), 97.7% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +58.8 ps by the layout estimate, +153.4 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 197,499, of which 40,121 registers | area 37,644.7 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +61.0 ps by the layout estimate, +57.5 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 196,167, of which 40,121 registers | area 37,529.0 um2 | `make synth` |
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
@@ -185,8 +185,8 @@ before placement.
 | Read bandwidth, one context per stream, large build | 95% of peak | 95.6% to 97.1% on three seeds, 92.6% on a fourth | as above, with each stream in its own context (`mmu_perf_read_bw_ctx8`) | `make test` |
 | Write bandwidth, large build | 90% of peak | 100.0% on three seeds | one ID writing 256 KB linearly with aligned INCR16, the same translation and latencies (`mmu_perf_write_bw`) | `make test` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/mmu_waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +135.0 ps by the layout estimate, +376.3 ps with ideal clocks | ASAP7 slow corner, no macros | `make synth` |
-| Cells, large build | none | 122,746, of which 21,885 registers | area 16,830.0 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +89.6 ps by the layout estimate, +327.2 ps with ideal clocks | ASAP7 slow corner, no macros, before the translation queue was split into units | `make synth` |
+| Cells, large build | none | 122,985, of which 21,889 registers | area 16,862.5 um2, as above | `make synth` |
 
 Bandwidth is counted from the first to the last data beat, so the cold-start walks before the first
 beat are outside it. Counted from the first request, the figures are 95.2% to 95.7% (one context),
