@@ -135,11 +135,12 @@ make lint test elab coverage formal mutants
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
 
 `.ci/run` installs what these need and runs the same command. On this 8-core machine it passed in
-48 min 21 s, pinned to six cores while a second run used the other two, and to four cores for its
-last seven minutes (the end of `make formal` and `make mutants`). Pinned to two cores, its steps took
-85 min 49 s together: lint, test, elab and coverage in 55 min 29 s in one run, and `make formal` (22
-min 12 s) and `make mutants` (8 min 8 s) in runs of their own, each on two other cores. On six cores `make formal` took 15 min 19 s, of
-which the whole-bridge `order` check alone took 919 s.
+40 min 52 s as the CI run of the previous landing. Pinned to two cores (`taskset -c 0,1`), with the
+other six cores kept busy by other jobs, one whole run of that version passed in 92 min 17 s. The
+failing-write wait tests, the MMU probe tests and two write proofs were added after those runs. They
+add about 13 CPU-minutes, about 6 minutes on two cores, and the two-core run was not repeated. On
+six cores with its four jobs, `make formal` took 9 min 2 s, of which the whole-bridge `order` check
+took 395 s.
 
 Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` tests,
 which repeat the random tests' traffic at length to measure a figure. That keeps CI within 100
@@ -286,6 +287,5 @@ checks were run again on the current RTL, with four threads, and took under eigh
   builds run at one a cycle.
 - The MMU's AxREADY drops for a cycle after an invalidation while translations are looked up again.
 - The MMU has no coverage, formal proofs, layout, equivalence or gate-level runs yet.
-- `.ci/run` took 48 min 21 s on six cores of this machine beside a two-core run, over the 45 minutes
-  it aims at, and `make formal` took 15 min 19 s there, over its 15 minutes. Neither was measured on
-  the whole machine alone. The whole-bridge `order` check (919 s) is the longest task.
+- The two-core time of `.ci/run` (92 min 17 s) was measured before the last tests and proofs were
+  added, which should bring it to about 98 minutes, close to the 100 minutes it must stay within.
