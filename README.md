@@ -134,13 +134,12 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of the bridge's six properties, unit by unit, and bounded checks of them on the whole bridge (see [formal/README.rst](formal/README.rst)) |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command. On this 8-core machine it passed in
-40 min 52 s as the CI run of the previous landing. Pinned to two cores (`taskset -c 0,1`), with the
-other six cores kept busy by other jobs, one whole run of that version passed in 92 min 17 s. The
-failing-write wait tests, the MMU probe tests and two write proofs were added after those runs. They
-add about 13 CPU-minutes, about 6 minutes on two cores, and the two-core run was not repeated. On
-six cores with its four jobs, `make formal` took 9 min 2 s, of which the whole-bridge `order` check
-took 395 s.
+`.ci/run` installs what these need and runs the same command. On this 8-core machine, on a clean
+clone with an empty HOME, it passed in 38 min 36 s, of which `make formal` took 6 min 48 s with its
+four jobs. Pinned to two cores (`taskset -c 0,1`), with the other six cores kept busy by other jobs,
+one whole run of the previous version passed in 92 min 17 s. The failing-write wait tests, the MMU
+probe tests and two write proofs were added after that run. They add about 13 CPU-minutes, about 6
+minutes on two cores, and the two-core run was not repeated.
 
 Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` tests,
 which repeat the random tests' traffic at length to measure a figure. That keeps CI within 100
