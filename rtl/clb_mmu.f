@@ -15,6 +15,7 @@ rtl/clb_mmu_ptw_port.sv
 rtl/clb_mmu_ptw.sv
 rtl/clb_mmu_req_idt.sv
 rtl/clb_mmu_req_age.sv
+rtl/clb_mmu_req_oldest.sv
 rtl/clb_mmu_req_walk.sv
 rtl/clb_mmu_req_entry.sv
 rtl/clb_mmu_req_issue.sv

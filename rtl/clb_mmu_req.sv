@@ -194,15 +194,6 @@ module clb_mmu_req
   logic [AW_CNT_W-1:0]              aw_acc_cnt_r;
   logic [AW_CNT_W-1:0]              aw_out_cnt_r;
 
-  // Oldest requester by the age matrix
-  function automatic logic [NUM_Q-1:0] oldest(input logic [NUM_Q-1:0] req, input logic [NUM_Q-1:0][NUM_Q-1:0] age);
-    logic [NUM_Q-1:0] grant;
-    for (int i = 0; i < NUM_Q; i++) begin
-      grant[i] = req[i] && !(|(req & age[i]));
-    end
-    return grant;
-  endfunction
-
   // Take the lowest free entry, and note the older entries of the same ID
   assign accept     = i_avalid && o_aready;
   assign free_vec   = ~entry_valid;
@@ -291,7 +282,15 @@ module clb_mmu_req
   // The lookup fields load from the port on any acceptance, which keeps the context decode off
   // their enables.
   assign lookup_new   = accept && in_translate;
-  assign relook_sel   = oldest(relook_vec, older);
+
+  clb_mmu_req_oldest #(
+    .NUM_Q(NUM_Q)
+  ) u_relook_pick (
+    .i_req  (relook_vec),
+    .i_older(older),
+    .o_grant(relook_sel)
+  );
+
   assign relook_idx   = IDX_W'(onehot_encode(onehot_vec_t'(relook_sel)));
   assign lookup_again = !accept && (|relook_vec);
   assign relook_take  = lookup_again ? relook_sel : '0;

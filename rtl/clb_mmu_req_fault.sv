@@ -60,15 +60,6 @@ module clb_mmu_req_fault
   logic [NUM_Q-1:0]     report_cand;
   fault_rec_t           report_rec;
 
-  // Oldest requester by the age matrix
-  function automatic logic [NUM_Q-1:0] oldest(input logic [NUM_Q-1:0] req, input logic [NUM_Q-1:0][NUM_Q-1:0] age);
-    logic [NUM_Q-1:0] grant;
-    for (int i = 0; i < NUM_Q; i++) begin
-      grant[i] = req[i] && !(|(req & age[i]));
-    end
-    return grant;
-  endfunction
-
   // Release a reported fault once its ID is idle. A write fault also waits for an empty issue
   // register, so that its drop decision follows the forward decision of the write before it.
   always_comb begin
@@ -79,7 +70,15 @@ module clb_mmu_req_fault
   end
 
   assign o_waiting     = |err_cand;
-  assign o_sel         = oldest(err_cand, i_older);
+
+  clb_mmu_req_oldest #(
+    .NUM_Q(NUM_Q)
+  ) u_err_pick (
+    .i_req  (err_cand),
+    .i_older(i_older),
+    .o_grant(o_sel)
+  );
+
   assign err_handshake = o_err_valid && i_err_ready;
   assign o_go          = (!err_valid_r || err_handshake) && (|err_cand) && i_idt_ok;
 
@@ -119,7 +118,14 @@ module clb_mmu_req_fault
 
   // Report each fault once, oldest first
   assign report_cand  = i_fault & ~i_reported;
-  assign o_report_sel = oldest(report_cand, i_older);
+
+  clb_mmu_req_oldest #(
+    .NUM_Q(NUM_Q)
+  ) u_report_pick (
+    .i_req  (report_cand),
+    .i_older(i_older),
+    .o_grant(o_report_sel)
+  );
 
   always_comb begin
     report_rec = '0;

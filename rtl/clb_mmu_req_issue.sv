@@ -90,15 +90,6 @@ module clb_mmu_req_issue
   logic [PPN_W-1:0]           issue_page;
   logic                       issue_gen;
 
-  // Oldest requester by the age matrix
-  function automatic logic [NUM_Q-1:0] oldest(input logic [NUM_Q-1:0] req, input logic [NUM_Q-1:0][NUM_Q-1:0] age);
-    logic [NUM_Q-1:0] grant;
-    for (int i = 0; i < NUM_Q; i++) begin
-      grant[i] = req[i] && !(|(req & age[i]));
-    end
-    return grant;
-  endfunction
-
   // Issue reads oldest first with no older entry of their ID, and writes from the head only
   assign o_handshake = o_m_avalid && i_m_aready;
   assign out_free    = !out_valid_r || o_handshake;
@@ -119,7 +110,14 @@ module clb_mmu_req_issue
     end
   end
 
-  assign o_sel = oldest(issue_cand, i_older);
+  clb_mmu_req_oldest #(
+    .NUM_Q(NUM_Q)
+  ) u_pick (
+    .i_req  (issue_cand),
+    .i_older(i_older),
+    .o_grant(o_sel)
+  );
+
   assign o_go  = out_free && (|issue_cand);
 
   // Mux the issued burst, taking the page straight from the TLB on a hit this cycle

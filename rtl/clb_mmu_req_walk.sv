@@ -40,13 +40,18 @@ module clb_mmu_req_walk
   logic             hint_accept;
   logic             load;
   logic [IDX_W-1:0] take_idx;
+  logic [NUM_Q-1:0] oldest_miss;
 
   // Pick the oldest waiting entry
-  always_comb begin
-    for (int i = 0; i < NUM_Q; i++) begin
-      o_take[i] = load && i_miss[i] && !(|(i_miss & i_older[i]));
-    end
-  end
+  clb_mmu_req_oldest #(
+    .NUM_Q(NUM_Q)
+  ) u_pick (
+    .i_req  (i_miss),
+    .i_older(i_older),
+    .o_grant(oldest_miss)
+  );
+
+  assign o_take = load ? oldest_miss : '0;
 
   // A demand request is held until taken, and a hint goes out only while none is waiting
   assign o_accept     = req_valid_r && i_walk_ready;

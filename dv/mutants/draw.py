@@ -20,7 +20,8 @@ PER_UNIT = 5
 # The system MMU's units, and how many of its 30 rows each one gets
 MMU_UNITS = {
     "clb_mmu_req": ["clb_mmu_req.sv", "clb_mmu_req_idt.sv", "clb_mmu_req_age.sv", "clb_mmu_req_walk.sv",
-                    "clb_mmu_req_entry.sv", "clb_mmu_req_issue.sv", "clb_mmu_req_fault.sv"],
+                    "clb_mmu_req_entry.sv", "clb_mmu_req_issue.sv", "clb_mmu_req_fault.sv",
+                    "clb_mmu_req_oldest.sv"],
     "clb_mmu_ptw": ["clb_mmu_ptw.sv", "clb_mmu_ptw_prefetch.sv", "clb_mmu_ptw_port.sv", "clb_mmu_ptw_slot.sv",
                     "clb_mmu_ptw_step.sv", "clb_mmu_ptw_fill.sv", "clb_mmu_ptw_cfg.sv", "clb_mmu_ptw_rr.sv"],
     "clb_mmu_tlb": ["clb_mmu_tlb.sv", "clb_mmu_tlb_port.sv", "clb_mmu_tlb_alloc.sv", "clb_mmu_fill.sv"],

@@ -279,7 +279,7 @@ checks were run again on the current RTL, with four threads, and took under eigh
 - The MMU's one-context-per-stream read bandwidth misses 95% on one of four listed seeds
   (`mmu_perf_read_bw_ctx8`, seed 186, 92.6%, listed as `known-fail`). Demand walks keep the four walk
   slots busy about half the time, so the prefetch cannot get ahead.
-- The MMU files `clb_mmu_req.sv` (618 lines) and `clb_mmu_ptw_slot.sv` (617 lines) are a little longer
+- The MMU files `clb_mmu_req.sv` and `clb_mmu_ptw_slot.sv` (617 lines each) are a little longer
   than the 600 lines after which a file is usually split.
 - In the MMU's formal build (four AW queue entries), an AW stream that always hits reaches 0.8 bursts
   a cycle, because a write stays in its queue until its AW is first presented. The large and small
