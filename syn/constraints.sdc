@@ -5,9 +5,9 @@ set clock_period 2778
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
 # Port budgets
-# The AXI interconnect, the APB bridge and the home node launch from and capture into their own
-# registers, and the SoC wiring between them and this block takes about a third of the period, so
-# 30% of the period is given away at every input and output.
+# The AXI interconnect, the APB bridge, the home node and the memory path of the MMU's walk port
+# launch from and capture into their own registers, and the SoC wiring between them and either block
+# takes about a third of the period, so 30% of the period is given away at every input and output.
 set input_delay_max [expr {0.30 * $clock_period}]
 set output_delay_max [expr {0.30 * $clock_period}]
 
@@ -18,6 +18,7 @@ set input_delay_min 20
 set output_delay_min -20
 
 # Data ports
+# Both tops name their clock i_clk and their reset i_rst_n, and every other port is a data port.
 set clock_port [get_ports i_clk]
 set reset_port [get_ports i_rst_n]
 set data_inputs [delete_from_list [all_inputs] [list $clock_port $reset_port]]

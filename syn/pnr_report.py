@@ -27,12 +27,31 @@ def figure(text, name, source):
     return float(match.group(1))
 
 
+def ports(netlist, top):
+    """Bit names of the top module's inputs and outputs"""
+    match = re.search(rf"^module {re.escape(top)}\b(.*?)^endmodule", netlist, re.MULTILINE | re.DOTALL)
+    if not match:
+        return set(), set()
+    found = {"input": set(), "output": set()}
+    declaration = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.MULTILINE)
+    for kind, high, low, names in declaration.findall(match.group(1)):
+        for name in (word.strip() for word in names.split(",")):
+            if high:
+                first, last = sorted((int(high), int(low)))
+                found[kind].update(f"{name}[{bit}]" for bit in range(first, last + 1))
+            else:
+                found[kind].add(name)
+    return found["input"], found["output"]
+
+
 def main():
-    if len(sys.argv) != 3:
-        print("usage: pnr_report.py REPORTS_DIR LOGS_DIR")
+    if len(sys.argv) not in (3, 4, 5):
+        print("usage: pnr_report.py REPORTS_DIR LOGS_DIR [TOP [MACROS]]")
         sys.exit(2)
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
+    top = sys.argv[3] if len(sys.argv) > 3 else "clb_top"
+    expected_macros = int(sys.argv[4]) if len(sys.argv) > 4 else 1
     results = reports.parent.parent.parent.parent / "results" / reports.relative_to(reports.parent.parent.parent)
 
     # Read the figures written after routing
@@ -68,6 +87,22 @@ def main():
         fail("the constraints of placement do not cut the reset")
     if cut.search(final_sdc):
         fail("the final constraints still cut the reset")
+
+    # Check that every port but the clock has a minimum and a maximum delay
+    inputs, outputs = ports(read(results / "6_final.v"), top)
+    if not inputs or not outputs:
+        fail(f"no ports of {top} in 6_final.v")
+    delays = set(re.findall(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{i_clk\}\] -(min|max) -add_delay "
+                            r"\[get_ports \{([^}]+)\}\]$", final_sdc, re.MULTILINE))
+    missing = []
+    for kind, names in (("input", inputs - {"i_clk"}), ("output", outputs)):
+        for name in sorted(names):
+            for side in ("min", "max"):
+                if (kind, side, name) not in delays:
+                    missing.append(f"{side} {kind} delay on {name}")
+    if missing:
+        fail(f"{len(missing)} port delays missing, first {missing[0]}")
+
     reset_section = signoff.split("reset paths:", 1)[-1]
     if "Slack" not in reset_section or not re.search(r"\(MET\)|\(VIOLATED\)", reset_section):
         fail("no timed path starts at the reset")
@@ -82,12 +117,15 @@ def main():
             print(f"{corner} {check:5}          worst slack {worst:8.2f} ps, total negative slack {total:.2f} ps")
     print(f"routed nets       {routed_nets:.0f} of {signal_nets:.0f}")
     print(f"router DRC        {drc_count}")
+    print(f"port delays       min and max on {len(inputs) - 1} inputs and {len(outputs)} outputs")
     print("reset             timed after placement")
 
     # Judge
     faults = []
-    if macros < 1:
+    if expected_macros and macros < expected_macros:
         faults.append("no RAM macro was placed")
+    if not expected_macros and macros:
+        faults.append(f"{macros:.0f} macros in a block that has none")
     if routed_nets != signal_nets:
         faults.append(f"{signal_nets - routed_nets:.0f} nets are not routed")
     if drc_count:
