@@ -4,8 +4,13 @@ set -eu
 pnr=$(realpath "${1:?usage: tools/eq.sh PNR_DIR}")
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 lib_dir=$flow_home/platforms/asap7/lib/NLDM
-netlist=$pnr/flow/results/asap7/clb/base/6_final.v
 threads=${EQ_THREADS:-4}
+if [ ! -f "$pnr/top.txt" ]; then
+  echo "eq: $pnr/top.txt is missing, run the layout first"
+  exit 1
+fi
+read -r top files nickname < "$pnr/top.txt"
+netlist=$pnr/flow/results/asap7/$nickname/base/6_final.v
 for input in "$netlist" "$pnr/params.txt" "$pnr/synth/stages"; do
   if [ ! -e "$input" ]; then
     echo "eq: $input is missing, run the layout first"
@@ -19,8 +24,12 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/fakeram7_64x256.lib"
 )
+box_words=()
+if [ "$top" = clb_top ]; then
+  libs+=("$lib_dir/fakeram7_64x256.lib")
+  box_words+=(--blackbox fakeram7_64x256)
+fi
 
 # Gather the inputs one folder below the working folder, as real files
 work=$pnr/eq
@@ -30,7 +39,7 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$pnr/synth/stages" "$work/in/stages"
 
 # Write the RTL as a reference at the same parameters, with the macros as boxes
-echo "eq: writing the reference, $overrides"
+echo "eq: writing the reference of $top, $overrides"
 lib_words=()
 for lib in "${libs[@]}"; do
   lib_words+=(--lib "$lib")
@@ -39,8 +48,8 @@ g_words=()
 for word in $overrides; do
   g_words+=(-G "${word#-G}")
 done
-gatesyn ref --top clb_top "${lib_words[@]}" --blackbox fakeram7_64x256 "${g_words[@]}" \
-  --findings "$work/in/ref.found" -o "$work/in/ref.v" -f rtl/clb.f > "$work/ref.log" 2>&1 || {
+gatesyn ref --top "$top" "${lib_words[@]}" "${box_words[@]}" "${g_words[@]}" \
+  --findings "$work/in/ref.found" -o "$work/in/ref.v" -f "$files" > "$work/ref.log" 2>&1 || {
   echo "eq: the reference was not written, see $work/ref.log"
   exit 1
 }
@@ -60,8 +69,8 @@ cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'clb_top'
-verilog_design2_top: 'clb_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free

@@ -8,9 +8,19 @@ seed=${4:?}
 mode=${5:-test}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 cell_dir=$flow_home/platforms/asap7/verilog/stdcell
+if [ ! -f "$pnr/top.txt" ]; then
+  echo "gls: $pnr/top.txt is missing, run the layout first"
+  exit 1
+fi
+read -r top files nickname < "$pnr/top.txt"
+case $top in
+  clb_top) bench=clb_tb; bench_files=dv/tb/clb_tb.f; models=dv/gls/fakeram7_64x256.sv; bind=dv/gls/clb_x_bind.sv ;;
+  clb_mmu_top) bench=clb_mmu_tb; bench_files=dv/mmu/clb_mmu_tb.f; models=; bind=dv/gls/clb_mmu_x_bind.sv ;;
+  *) echo "gls: unknown top $top"; exit 2 ;;
+esac
 case $stage in
-  synth) netlist=$pnr/synth/clb_top.v ;;
-  routed) netlist=$pnr/flow/results/asap7/clb/base/6_final.v ;;
+  synth) netlist=$pnr/synth/$top.v ;;
+  routed) netlist=$pnr/flow/results/asap7/$nickname/base/6_final.v ;;
   *) echo "gls: unknown netlist $stage"; exit 2 ;;
 esac
 for input in "$netlist" "$pnr/params.txt"; do
@@ -25,10 +35,10 @@ mkdir -p "$work"
 
 # Give the netlist's top the parameters it was built with, so that the testbench can name them
 {
-  awk -v params="$overrides" '
+  awk -v params="$overrides" -v top="$top" '
     BEGIN { n = split(params, words, " ") }
     { print }
-    !done && /^module clb_top[[:space:]]*\(/ { in_header = 1 }
+    !done && $0 ~ ("^module " top "[[:space:]]*\\(") { in_header = 1 }
     in_header && /\);[[:space:]]*$/ {
       in_header = 0; done = 1
       for (i = 1; i <= n; i++) {
@@ -39,22 +49,22 @@ mkdir -p "$work"
       printf "  initial if (!(%s)) $fatal(1, \"netlist built for %s\");\n", checks, params
     }
   ' "$netlist"
-} > "$work/clb_top.v"
-if ! grep -q '^  parameter int DATA_W' "$work/clb_top.v"; then
-  echo "gls: could not find the header of clb_top in $netlist"
+} > "$work/$top.v"
+if ! grep -q '^  parameter int DATA_W' "$work/$top.v"; then
+  echo "gls: could not find the header of $top in $netlist"
   exit 1
 fi
 
 # List the packages, cell models, macro model, netlist and checker
 cat > "$work/files.f" <<LIST
 +define+CLB_NETLIST
-$(grep -v -E '^[[:space:]]*(//|#)' rtl/clb.f | grep -E '_pkg\.sv[[:space:]]*$')
+$(grep -v -E '^[[:space:]]*(//|#)' "$files" | grep -E '_pkg\.sv[[:space:]]*$')
 $(ls "$cell_dir"/asap7sc7p5t_*_RVT_*.v)
 $cell_dir/empty.v
-dv/gls/fakeram7_64x256.sv
-$work/clb_top.v
+$models
+$work/$top.v
 dv/gls/clb_x_check.sv
-dv/gls/clb_x_bind.sv
+$bind
 LIST
 
 # Arm the output check from time zero in a self-test, which must then fail
@@ -66,11 +76,11 @@ if [ "$mode" = selftest ]; then
 fi
 
 # Run from unknown values, in four states, without cell delays
-echo "gls: $test on the $stage netlist, seed $seed, $overrides${plusargs[*]:+ ${plusargs[*]}}"
+echo "gls: $test on the $stage netlist of $top, seed $seed, $overrides${plusargs[*]:+ ${plusargs[*]}}"
 start=$SECONDS
 status=0
-poppy sim -f "$work/files.f" -f dv/tb/clb_tb.f --top clb_tb $overrides -nospecify \
-  "+TEST=$test" --seed "$seed" "${plusargs[@]}" > "$log" 2>&1 || status=$?
+poppy sim -f "$work/files.f" -f "$bench_files" --top "$bench" $overrides -nospecify \
+  "+TEST=$test" "+SEED=$seed" --seed "$seed" "${plusargs[@]}" > "$log" 2>&1 || status=$?
 grep -i -E '^(TEST|x check)|error' "$log" | grep -v '^Time' | head -n 20 || true
 echo "gls: exit $status after $((SECONDS - start)) s, log in $log"
 
