@@ -5,6 +5,7 @@ include $(TOOLS_DIR)/tools.mk
 
 BUILD_DIR ?= build
 PNR_DIR = $(BUILD_DIR)/pnr
+PNR_MMU_DIR = $(BUILD_DIR)/pnr_mmu
 LARGE := -GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32
 SMALL := -GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16
 VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_top rtl/lint.vlt -f rtl/clb.f
@@ -14,7 +15,8 @@ MMU_SMALL := -GDATA_W=128 -GID_W=8 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 -GNUM_A
 MMU_VERILATOR_LINT := verilator --lint-only -Wall --top-module clb_mmu_top rtl/lint.vlt -f rtl/clb_mmu.f
 MMU_SLANG_LINT := slang --top clb_mmu_top -f rtl/clb_mmu.f
 
-.PHONY: all lint test test-unit elab coverage formal mutants synth pnr eq gls model clean
+.PHONY: all lint test test-unit elab coverage formal mutants synth pnr eq gls model clean \
+  pnr-bridge pnr-mmu eq-bridge eq-mmu gls-bridge gls-mmu
 
 all: lint test elab
 
@@ -90,20 +92,39 @@ synth:
 	$(SYNTH_CMD) out=$(BUILD_DIR)/synth $(LARGE)
 	$(SYNTH_CMD) out=$(BUILD_DIR)/synth_mmu top=clb_mmu_top files=rtl/clb_mmu.f $(MMU_LARGE)
 
-# Synthesize and lay out the reduced build, and check the routed layout (outside CI)
-pnr:
+# Synthesize and lay out the reduced builds of both tops, and check the routed layouts (outside CI)
+pnr: pnr-bridge pnr-mmu
+
+pnr-bridge:
 	$(PNR_CMD) $(PNR_DIR)
 
-# Prove the routed netlist of make pnr equal to its RTL
-eq:
+pnr-mmu:
+	CLB_TOP=clb_mmu_top $(PNR_CMD) $(PNR_MMU_DIR)
+
+# Prove the routed netlists of make pnr equal to their RTL
+eq: eq-bridge eq-mmu
+
+eq-bridge:
 	$(EQ_CMD) $(PNR_DIR)
 
+eq-mmu:
+	$(EQ_CMD) $(PNR_MMU_DIR)
+
 # Run tests on the netlists of make pnr from unknown values, and show that the X check fires
-gls:
+gls: gls-bridge gls-mmu
+
+gls-bridge:
 	$(GLS_CMD) $(PNR_DIR) synth test_smoke 1
 	$(GLS_CMD) $(PNR_DIR) synth link_oldest_retried 1
 	$(GLS_CMD) $(PNR_DIR) routed test_smoke 1
 	$(GLS_CMD) $(PNR_DIR) synth test_smoke 1 selftest
+
+gls-mmu:
+	$(GLS_CMD) $(PNR_MMU_DIR) synth mmu_smoke 1
+	$(GLS_CMD) $(PNR_MMU_DIR) synth mmu_rand_nested 1
+	$(GLS_CMD) $(PNR_MMU_DIR) routed mmu_smoke 1
+	$(GLS_CMD) $(PNR_MMU_DIR) routed mmu_rand_nested 1
+	$(GLS_CMD) $(PNR_MMU_DIR) synth mmu_smoke 1 selftest
 
 # Run the protocol models (outside CI)
 model:
