@@ -21,6 +21,7 @@ rtl/clb_mmu_req_entry.sv
 rtl/clb_mmu_req_issue.sv
 rtl/clb_mmu_req_fault.sv
 rtl/clb_mmu_req.sv
+rtl/clb_reg_slice.sv
 rtl/clb_mmu_wdat.sv
 rtl/clb_mmu_resp.sv
 rtl/clb_mmu_regs_fault.sv

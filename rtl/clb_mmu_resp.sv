@@ -106,12 +106,9 @@ module clb_mmu_resp
   logic                          r_dn_take;
   logic                          r_local_take;
   logic                          r_push;
-  logic                          r_advance;
+  logic                          r_slice_ready;
   r_beat_t                       r_in;
-  r_beat_t                       r_out_r;
-  r_beat_t                       r_skid_r;
-  logic                          r_out_valid_r;
-  logic                          r_skid_valid_r;
+  r_beat_t                       r_out;
 
   // B arbitration and output stage
   logic                          local_b_valid;
@@ -119,12 +116,9 @@ module clb_mmu_resp
   logic                          b_dn_take;
   logic                          b_local_take;
   logic                          b_push;
-  logic                          b_advance;
+  logic                          b_slice_ready;
   b_beat_t                       b_in;
-  b_beat_t                       b_out_r;
-  b_beat_t                       b_skid_r;
-  logic                          b_out_valid_r;
-  logic                          b_skid_valid_r;
+  b_beat_t                       b_out;
 
   // Advance a queue pointer with wrap
   function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
@@ -227,10 +221,9 @@ module clb_mmu_resp
 
   // Pick the R source, alternating beats while both have one. The downstream ready depends on
   // registers only, and a local beat goes whenever no downstream beat is offered.
-  assign r_advance    = !r_out_valid_r || i_rready;
-  assign o_m_rready   = i_rst_n && !r_skid_valid_r && !(local_r_valid && r_prefer_local_r);
+  assign o_m_rready   = r_slice_ready && !(local_r_valid && r_prefer_local_r);
   assign r_dn_take    = i_m_rvalid && o_m_rready;
-  assign r_local_take = i_rst_n && !r_skid_valid_r && local_r_valid && (r_prefer_local_r || !i_m_rvalid);
+  assign r_local_take = r_slice_ready && local_r_valid && (r_prefer_local_r || !i_m_rvalid);
   assign r_push       = r_dn_take || r_local_take;
 
   always_comb begin
@@ -247,47 +240,39 @@ module clb_mmu_resp
     end
   end
 
-  // Register R upstream with a skid entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_out_valid_r    <= 1'b0;
-      r_skid_valid_r   <= 1'b0;
       r_prefer_local_r <= 1'b0;
-    end else begin
-      if (r_advance) begin
-        r_out_valid_r  <= r_skid_valid_r || r_push;
-        r_skid_valid_r <= 1'b0;
-      end else if (r_push) begin
-        r_skid_valid_r <= 1'b1;
-      end
-      if (r_local_take) begin
-        r_prefer_local_r <= 1'b0;
-      end else if (r_dn_take && local_r_valid) begin
-        r_prefer_local_r <= 1'b1;
-      end
+    end else if (r_local_take) begin
+      r_prefer_local_r <= 1'b0;
+    end else if (r_dn_take && local_r_valid) begin
+      r_prefer_local_r <= 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (r_advance && (r_skid_valid_r || r_push)) begin
-      r_out_r <= r_skid_valid_r ? r_skid_r : r_in;
-    end
-    if (!r_advance && r_push) begin
-      r_skid_r <= r_in;
-    end
-  end
+  // Register R upstream
+  clb_reg_slice #(
+    .WIDTH($bits(r_beat_t))
+  ) u_r_slice (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(r_push),
+    .o_ready(r_slice_ready),
+    .i_data(r_in),
+    .o_valid(o_rvalid),
+    .i_ready(i_rready),
+    .o_data(r_out)
+  );
 
-  assign o_rvalid = i_rst_n && r_out_valid_r;
-  assign o_rid    = r_out_r.id;
-  assign o_rdata  = r_out_r.data;
-  assign o_rresp  = r_out_r.resp;
-  assign o_rlast  = r_out_r.last;
+  assign o_rid   = r_out.id;
+  assign o_rdata = r_out.data;
+  assign o_rresp = r_out.resp;
+  assign o_rlast = r_out.last;
 
   // Pick the B source the same way
-  assign b_advance    = !b_out_valid_r || i_bready;
-  assign o_m_bready   = i_rst_n && !b_skid_valid_r && !(local_b_valid && b_prefer_local_r);
+  assign o_m_bready   = b_slice_ready && !(local_b_valid && b_prefer_local_r);
   assign b_dn_take    = i_m_bvalid && o_m_bready;
-  assign b_local_take = i_rst_n && !b_skid_valid_r && local_b_valid && (b_prefer_local_r || !i_m_bvalid);
+  assign b_local_take = b_slice_ready && local_b_valid && (b_prefer_local_r || !i_m_bvalid);
   assign b_push       = b_dn_take || b_local_take;
 
   always_comb begin
@@ -300,39 +285,32 @@ module clb_mmu_resp
     end
   end
 
-  // Register B upstream with a skid entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_out_valid_r    <= 1'b0;
-      b_skid_valid_r   <= 1'b0;
       b_prefer_local_r <= 1'b0;
-    end else begin
-      if (b_advance) begin
-        b_out_valid_r  <= b_skid_valid_r || b_push;
-        b_skid_valid_r <= 1'b0;
-      end else if (b_push) begin
-        b_skid_valid_r <= 1'b1;
-      end
-      if (b_local_take) begin
-        b_prefer_local_r <= 1'b0;
-      end else if (b_dn_take && local_b_valid) begin
-        b_prefer_local_r <= 1'b1;
-      end
+    end else if (b_local_take) begin
+      b_prefer_local_r <= 1'b0;
+    end else if (b_dn_take && local_b_valid) begin
+      b_prefer_local_r <= 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (b_advance && (b_skid_valid_r || b_push)) begin
-      b_out_r <= b_skid_valid_r ? b_skid_r : b_in;
-    end
-    if (!b_advance && b_push) begin
-      b_skid_r <= b_in;
-    end
-  end
+  // Register B upstream
+  clb_reg_slice #(
+    .WIDTH($bits(b_beat_t))
+  ) u_b_slice (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(b_push),
+    .o_ready(b_slice_ready),
+    .i_data(b_in),
+    .o_valid(o_bvalid),
+    .i_ready(i_bready),
+    .o_data(b_out)
+  );
 
-  assign o_bvalid = i_rst_n && b_out_valid_r;
-  assign o_bid    = b_out_r.id;
-  assign o_bresp  = b_out_r.resp;
+  assign o_bid   = b_out.id;
+  assign o_bresp = b_out.resp;
 
   // Report each burst's last upstream response
   assign o_ar_done_valid = o_rvalid && i_rready && o_rlast;
@@ -361,10 +339,6 @@ module clb_mmu_resp
     !(r_dn_take && r_local_take));
   b_source_onehot_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(b_dn_take && b_local_take));
-  r_skid_behind_out_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_skid_valid_r |-> r_out_valid_r);
-  b_skid_behind_out_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_skid_valid_r |-> b_out_valid_r);
   r_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rvalid && !i_rready |=> o_rvalid && $stable({o_rid, o_rdata, o_rresp, o_rlast}));
   b_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -374,9 +348,9 @@ module clb_mmu_resp
   m_b_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_m_bvalid && !o_m_bready |=> i_m_bvalid && $stable({i_m_bid, i_m_bresp}));
   r_local_wait_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    local_r_valid && r_prefer_local_r && !r_skid_valid_r |-> r_local_take);
+    local_r_valid && r_prefer_local_r && r_slice_ready |-> r_local_take);
   b_local_wait_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    local_b_valid && b_prefer_local_r && !b_skid_valid_r |-> b_local_take);
+    local_b_valid && b_prefer_local_r && b_slice_ready |-> b_local_take);
 `endif
   // verilog_format: on
 

@@ -58,12 +58,9 @@ module clb_mmu_wdat
   logic               fwd_take;
   logic               drop_take;
 
-  // Output register and skid
-  beat_t              out_beat_r;
-  beat_t              skid_beat_r;
-  logic               out_valid_r;
-  logic               skid_valid_r;
-  logic               out_advance;
+  // Output register and dropped WLAST
+  beat_t              out_beat;
+  logic               slice_ready;
   logic               drop_done_r;
 
   // Advance a decision pointer with wrap
@@ -113,7 +110,7 @@ module clb_mmu_wdat
   end
 
   // Take a beat once its burst's decision is at the head
-  assign o_wready  = i_rst_n && head_valid && (head_drop || !skid_valid_r);
+  assign o_wready  = i_rst_n && head_valid && (head_drop || slice_ready);
   assign w_take    = i_wvalid && o_wready;
   assign fwd_take  = w_take && !head_drop;
   assign drop_take = w_take && head_drop;
@@ -122,38 +119,33 @@ module clb_mmu_wdat
   assign in_beat.strb = i_wstrb;
   assign in_beat.last = i_wlast;
 
-  // Forward through an output register with a skid entry, so that the upstream ready is registered
-  assign out_advance = !out_valid_r || i_m_wready;
+  // Forward through a register slice, so that the upstream ready is registered
+  clb_reg_slice #(
+    .WIDTH($bits(beat_t))
+  ) u_slice (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(fwd_take),
+    .o_ready(slice_ready),
+    .i_data(in_beat),
+    .o_valid(o_m_wvalid),
+    .i_ready(i_m_wready),
+    .o_data(out_beat)
+  );
 
+  assign o_m_wdata = out_beat.data;
+  assign o_m_wstrb = out_beat.strb;
+  assign o_m_wlast = out_beat.last;
+
+  // Report the last beat of a dropped burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r  <= 1'b0;
-      skid_valid_r <= 1'b0;
-      drop_done_r  <= 1'b0;
+      drop_done_r <= 1'b0;
     end else begin
-      if (out_advance) begin
-        out_valid_r  <= skid_valid_r || fwd_take;
-        skid_valid_r <= 1'b0;
-      end else if (fwd_take) begin
-        skid_valid_r <= 1'b1;
-      end
       drop_done_r <= drop_take && i_wlast;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (out_advance && (skid_valid_r || fwd_take)) begin
-      out_beat_r <= skid_valid_r ? skid_beat_r : in_beat;
-    end
-    if (!out_advance && fwd_take) begin
-      skid_beat_r <= in_beat;
-    end
-  end
-
-  assign o_m_wvalid  = i_rst_n && out_valid_r;
-  assign o_m_wdata   = out_beat_r.data;
-  assign o_m_wstrb   = out_beat_r.strb;
-  assign o_m_wlast   = out_beat_r.last;
   assign o_drop_done = i_rst_n && drop_done_r;
 
   // verilog_format: off
@@ -164,10 +156,8 @@ module clb_mmu_wdat
     (32'(dec_rd_ptr_r) < NUM_DEC) && (32'(dec_wr_ptr_r) < NUM_DEC));
   take_needs_head_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_take |-> head_valid);
-  skid_behind_out_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_valid_r |-> out_valid_r);
-  skid_no_overwrite_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fwd_take && !out_advance |-> !skid_valid_r);
+  fwd_needs_slice_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fwd_take |-> slice_ready);
   m_w_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable({o_m_wdata, o_m_wstrb, o_m_wlast}));
   w_stable_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
