@@ -27,7 +27,7 @@ MMU_UNITS = {
     "clb_mmu_tlb": ["clb_mmu_tlb.sv", "clb_mmu_tlb_port.sv", "clb_mmu_tlb_alloc.sv", "clb_mmu_fill.sv"],
     "clb_mmu_wcache": ["clb_mmu_wcache.sv"],
     "clb_mmu_regs": ["clb_mmu_regs.sv", "clb_mmu_regs_fault.sv"],
-    "clb_mmu_resp": ["clb_mmu_resp.sv"],
+    "clb_mmu_resp": ["clb_mmu_resp.sv", "clb_reg_slice.sv"],
     "clb_mmu_wdat": ["clb_mmu_wdat.sv"],
 }
 MMU_COUNTS = {"clb_mmu_req": 6, "clb_mmu_ptw": 6, "clb_mmu_tlb": 4, "clb_mmu_wcache": 4, "clb_mmu_regs": 4,
