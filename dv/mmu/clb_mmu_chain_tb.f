@@ -5,4 +5,5 @@ dv/mmu/clb_mmu_walk_mem.sv
 dv/mmu/clb_mmu_hs_check.sv
 dv/tb/clb_apb_master.sv
 dv/tb/clb_home.sv
+dv/sva/clb_mmu_resp_sva.sv
 dv/mmu/clb_mmu_chain_tb.sv
