@@ -5,10 +5,14 @@ mmu_resp_r prove kind rs rr
 mmu_resp_r_cover cover rs rr
 mmu_resp_units prove kind rs ru units
 mmu_resp_units_cover cover rs ru units
+mmu_resp_live prove kind rs rl
+mmu_resp_live_cover cover rs rl
 mmu_wdat_beats prove pdr wd ww
 mmu_wdat_beats_cover cover wd ww
 mmu_wdat_units prove pdr wd wu units
 mmu_wdat_units_cover cover wd wu units
+mmu_wdat_live prove pdr wd wl
+mmu_wdat_live_cover cover wd wl
 
 [options]
 prove: mode prove
@@ -26,6 +30,8 @@ pdr: abc pdr
 rb: read_slang -D CLB_MMU_PROOF_RESP_B clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_resp.sv clb_mmu_proof_resp.sv --top clb_mmu_proof_resp
 rr: read_slang -D CLB_MMU_PROOF_RESP_R clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_resp.sv clb_mmu_proof_resp.sv --top clb_mmu_proof_resp
 ru: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_UNITS -D CLB_MMU_PROOF_RESP_B -D CLB_MMU_PROOF_RESP_R clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_resp.sv clb_mmu_proof_resp.sv --top clb_mmu_proof_resp
+rl: read_slang -D CLB_MMU_PROOF_RESP_LIVE -D CLB_MMU_PROOF_RESP_B -D CLB_MMU_PROOF_RESP_R clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_resp.sv clb_mmu_proof_resp.sv --top clb_mmu_proof_resp
+wl: read_slang -D CLB_MMU_PROOF_WDAT_LIVE -D CLB_MMU_PROOF_WDAT_BEATS clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_wdat.sv clb_mmu_proof_wdat.sv --top clb_mmu_proof_wdat
 ww: read_slang -D CLB_MMU_PROOF_WDAT_BEATS clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_wdat.sv clb_mmu_proof_wdat.sv --top clb_mmu_proof_wdat
 wu: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_UNITS -D CLB_MMU_PROOF_WDAT_BEATS clb_onehot_pkg.sv clb_mmu_pkg.sv clb_reg_slice.sv clb_mmu_wdat.sv clb_mmu_proof_wdat.sv --top clb_mmu_proof_wdat
 rs: prep -top clb_mmu_proof_resp

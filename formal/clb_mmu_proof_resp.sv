@@ -10,7 +10,11 @@ module clb_mmu_proof_resp
   localparam int TAG_W = 2,
   localparam int DEPTH = 8,
   localparam int CNT_W = 4,
-  localparam int DROP_MAX = 2 * NUM_ERR
+  localparam int DROP_MAX = 2 * NUM_ERR,
+  localparam logic [3:0] M_B_BOUND = 4'd2,
+  localparam logic [3:0] M_R_BOUND = 4'd2,
+  localparam logic [3:0] LB_BOUND = 4'd3,
+  localparam logic [3:0] LR_BOUND = 4'd3
 ) (
   input logic              i_clk,
   input logic              i_rst_n,
@@ -503,6 +507,47 @@ module clb_mmu_proof_resp
     end
   end
 
+  // Progress while the upstream is ready. Each count runs over cycles in a row in which the
+  // upstream ready is high and the response waits, and restarts otherwise.
+  logic [3:0] m_b_stall_r;
+  logic [3:0] m_r_stall_r;
+  logic [3:0] lb_stall_r;
+  logic [3:0] lr_stall_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_b_stall_r <= '0;
+      m_r_stall_r <= '0;
+      lb_stall_r  <= '0;
+      lr_stall_r  <= '0;
+    end else begin
+      m_b_stall_r <= (i_bready && i_m_bvalid && !o_m_bready) ? m_b_stall_r + 1'b1 : '0;
+      m_r_stall_r <= (i_rready && i_m_rvalid && !o_m_rready) ? m_r_stall_r + 1'b1 : '0;
+      lb_stall_r  <= (i_bready && (lb_count_r != '0) && (drop_ahead_r != '0) && !lb_pop) ? lb_stall_r + 1'b1 : '0;
+      lr_stall_r  <= (i_rready && (lr_count_r != '0) && !lr_beat_go) ? lr_stall_r + 1'b1 : '0;
+    end
+  end
+
+`ifdef CLB_MMU_PROOF_RESP_LIVE
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (m_b_stall_r <= M_B_BOUND);
+      assert (m_r_stall_r <= M_R_BOUND);
+      assert (lb_stall_r <= LB_BOUND);
+      assert (lr_stall_r <= LR_BOUND);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cover (m_b_stall_r == M_B_BOUND);
+      cover (m_r_stall_r == M_R_BOUND);
+      cover (lb_stall_r == LB_BOUND);
+      cover (lr_stall_r == LR_BOUND);
+    end
+  end
+`endif
+
   // Witnesses
   logic b_local_beside_r;
   logic r_local_beside_r;
@@ -517,6 +562,7 @@ module clb_mmu_proof_resp
     end
   end
 
+`ifndef CLB_MMU_PROOF_RESP_LIVE
   always @(posedge i_clk) begin
     if (i_rst_n) begin
 `ifdef CLB_MMU_PROOF_RESP_B
@@ -532,5 +578,6 @@ module clb_mmu_proof_resp
 `endif
     end
   end
+`endif
 
 endmodule

@@ -165,6 +165,9 @@ module clb_mmu_proof_wdat
                 && (o_m_wlast == fw_last_r[0]));
       end
 
+      // Dropped beats are taken at full rate
+      if ((dec_count_r != '0) && dec_drop_r[0]) assert (o_wready);
+
       // Each dropped burst gives one done, the cycle after its WLAST
       assert (o_drop_done == drop_last_r);
 
@@ -184,6 +187,28 @@ module clb_mmu_proof_wdat
     end
   end
 
+  // Full rate while the downstream is ready: once it was ready in the last cycle and is ready in
+  // this one, a beat behind its decision never waits
+  logic m_ready_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_ready_last_r <= 1'b0;
+    end else begin
+      m_ready_last_r <= i_m_wready;
+    end
+  end
+
+`ifdef CLB_MMU_PROOF_WDAT_LIVE
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (m_ready_last_r && i_m_wready && (dec_count_r != '0)) assert (o_wready);
+      cover (m_ready_last_r && i_m_wready && fwd_take && m_w_take && (fw_count_r != '0));
+      cover (i_m_wready && i_wvalid && (dec_count_r != '0) && !o_wready);
+    end
+  end
+`endif
+
   // Witnesses: a dropped burst of several beats beside forwarded beats, and the skid entry in use
   logic dropped_beat_r;
 
@@ -195,6 +220,7 @@ module clb_mmu_proof_wdat
     end
   end
 
+`ifndef CLB_MMU_PROOF_WDAT_LIVE
   always @(posedge i_clk) begin
     if (i_rst_n) begin
 `ifdef CLB_MMU_PROOF_WDAT_BEATS
@@ -206,5 +232,6 @@ module clb_mmu_proof_wdat
 `endif
     end
   end
+`endif
 
 endmodule

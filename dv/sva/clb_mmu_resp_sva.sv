@@ -74,6 +74,12 @@ module clb_mmu_resp_sva
   int               loc_r_beat;
   int               drops_ahead;
 
+  // Cycles in a row that a response waits while the upstream is ready
+  int               m_b_stall;
+  int               m_r_stall;
+  int               loc_b_stall;
+  int               loc_r_stall;
+
   // Faults found in the last cycle
   logic b_unknown_r;
   logic b_local_bad_r;
@@ -130,7 +136,19 @@ module clb_mmu_resp_sva
       loc_r_q.delete();
       loc_r_beat  = 0;
       drops_ahead = 0;
+      m_b_stall   = 0;
+      m_r_stall   = 0;
+      loc_b_stall = 0;
+      loc_r_stall = 0;
     end else begin
+      // Count the waits
+      m_b_stall   = (i_bready && i_m_bvalid && !o_m_bready) ? m_b_stall + 1 : 0;
+      m_r_stall   = (i_rready && i_m_rvalid && !o_m_rready) ? m_r_stall + 1 : 0;
+      loc_b_stall = (i_bready && (loc_b_q.size() != 0) && (drops_ahead != 0)
+                     && !(up_b_take && (loc_b_pend[o_bid] != 0))) ? loc_b_stall + 1 : 0;
+      loc_r_stall = (i_rready && (loc_r_q.size() != 0) && !(up_r_take && (loc_r_pend[o_rid] != 0)))
+                    ? loc_r_stall + 1 : 0;
+
       // Upstream B
       b_local = (loc_b_pend[o_bid] != 0);
       if (o_bvalid) begin
@@ -237,6 +255,16 @@ module clb_mmu_resp_sva
     (o_ar_done_valid == (up_r_take && o_rlast)) && (!o_ar_done_valid || (o_ar_done_id == o_rid)))
     else $error("read done event apart from its last upstream R");
 
+  // Progress while the upstream is ready
+  m_b_stall_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) m_b_stall <= 2)
+    else $error("downstream B waits more than 2 cycles with BREADY high");
+  m_r_stall_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) m_r_stall <= 2)
+    else $error("downstream R waits more than 2 cycles with RREADY high");
+  loc_b_stall_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) loc_b_stall <= 3)
+    else $error("local B with its WLAST dropped waits more than 3 cycles with BREADY high");
+  loc_r_stall_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) loc_r_stall <= 3)
+    else $error("local R beat waits more than 3 cycles with RREADY high");
+
   // Neighbour behaviour that the proof takes as given
   b_apart_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_mixed_r)
     else $error("downstream B and write error of one ID in the unit together");
@@ -282,17 +310,27 @@ module clb_mmu_wdat_sva #(
   logic   early_r;
   logic   m_w_bad_r;
   logic   drop_last_r;
+  logic   stall_r;
+  logic   drop_stall_r;
+  logic   m_ready_last_r;
 
   // Pair each taken beat with the oldest decision, then compare the downstream beat
   always_ff @(posedge i_clk) begin
-    early_r   <= 1'b0;
-    m_w_bad_r <= 1'b0;
+    early_r        <= 1'b0;
+    m_w_bad_r      <= 1'b0;
+    stall_r        <= 1'b0;
+    drop_stall_r   <= 1'b0;
+    m_ready_last_r <= i_rst_n && i_m_wready;
     if (!i_rst_n) begin
       dec_q.delete();
       fwd_q.delete();
       drop_last_r <= 1'b0;
     end else begin
       drop_last_r <= 1'b0;
+      if (i_wvalid && !o_wready && (dec_q.size() != 0)) begin
+        if (dec_q[0]) drop_stall_r <= 1'b1;
+        if (m_ready_last_r && i_m_wready) stall_r <= 1'b1;
+      end
       if (o_m_wvalid && ((fwd_q.size() == 0) || (o_m_wdata != fwd_q[0].data) || (o_m_wstrb != fwd_q[0].strb)
                          || (o_m_wlast != fwd_q[0].last))) begin
         m_w_bad_r <= 1'b1;
@@ -320,6 +358,10 @@ module clb_mmu_wdat_sva #(
     else $error("W beat taken ahead of its decision");
   m_w_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !m_w_bad_r)
     else $error("downstream W beat differs from the oldest forwarded beat");
+  drop_rate_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !drop_stall_r)
+    else $error("beat of a dropped burst not taken at once");
+  w_rate_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !stall_r)
+    else $error("beat behind its decision waits while the downstream was ready two cycles in a row");
   drop_done_once_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_done == drop_last_r)
     else $error("drop done apart from the WLAST of a dropped burst");
   // verilog_format: on
