@@ -7,10 +7,9 @@ module clb_mmu_proof_resp
   parameter int ID_W = 1,
   parameter int NUM_ERR = 4,
   localparam int NUM_ID = 1 << ID_W,
-  localparam int TAG_W = 2,
+  localparam int TAG_BITS = 2,
   localparam int DEPTH = 8,
   localparam int CNT_W = 4,
-  localparam int DROP_MAX = 2 * NUM_ERR,
   localparam logic [3:0] M_B_BOUND = 4'd2,
   localparam logic [3:0] M_R_BOUND = 4'd2,
   localparam logic [3:0] LB_BOUND = 4'd3,
@@ -290,10 +289,11 @@ module clb_mmu_proof_resp
     end
   end
 
-  // Downstream R shadow in arrival order. Only the low TAG_W data bits are kept and checked. The
-  // unit moves every data bit through the same select and registers, so they stand for the rest.
+  // Downstream R shadow in arrival order. Only the low TAG_BITS data bits are kept and checked.
+  // The unit moves every data bit through the same select and registers, so they stand for the
+  // rest.
   logic [DEPTH-1:0][ID_W-1:0]   dr_id_r;
-  logic [DEPTH-1:0][TAG_W-1:0]  dr_tag_r;
+  logic [DEPTH-1:0][TAG_BITS-1:0]  dr_tag_r;
   logic [DEPTH-1:0][RESP_W-1:0] dr_resp_r;
   logic [DEPTH-1:0]             dr_last_r;
   logic [CNT_W-1:0]             dr_count_r;
@@ -318,7 +318,7 @@ module clb_mmu_proof_resp
       end
       if (dn_r_take) begin
         dr_id_r[dr_after_pop]   <= i_m_rid;
-        dr_tag_r[dr_after_pop]  <= i_m_rdata[TAG_W-1:0];
+        dr_tag_r[dr_after_pop]  <= i_m_rdata[TAG_BITS-1:0];
         dr_resp_r[dr_after_pop] <= i_m_rresp;
         dr_last_r[dr_after_pop] <= i_m_rlast;
       end
@@ -372,7 +372,7 @@ module clb_mmu_proof_resp
 
   logic [1:0]                   r_ent_valid;
   logic [1:0][ID_W-1:0]         r_ent_id;
-  logic [1:0][TAG_W-1:0]        r_ent_tag;
+  logic [1:0][TAG_BITS-1:0]        r_ent_tag;
   logic [1:0][RESP_W-1:0]       r_ent_resp;
   logic [1:0]                   r_ent_last;
   logic [CNT_W-1:0]             r_loc_burst;
@@ -386,7 +386,7 @@ module clb_mmu_proof_resp
   assign r_ent_valid = {u_dut.u_r_slice.skid_valid_r, u_dut.u_r_slice.out_valid_r};
   assign r_ent_id    = {u_dut.u_r_slice.skid_data_r[DATA_W+RESP_W+1+:ID_W],
                         u_dut.u_r_slice.out_data_r[DATA_W+RESP_W+1+:ID_W]};
-  assign r_ent_tag   = {u_dut.u_r_slice.skid_data_r[RESP_W+1+:TAG_W], u_dut.u_r_slice.out_data_r[RESP_W+1+:TAG_W]};
+  assign r_ent_tag   = {u_dut.u_r_slice.skid_data_r[RESP_W+1+:TAG_BITS], u_dut.u_r_slice.out_data_r[RESP_W+1+:TAG_BITS]};
   assign r_ent_resp  = {u_dut.u_r_slice.skid_data_r[1+:RESP_W], u_dut.u_r_slice.out_data_r[1+:RESP_W]};
   assign r_ent_last  = {u_dut.u_r_slice.skid_data_r[0], u_dut.u_r_slice.out_data_r[0]};
 
@@ -477,11 +477,11 @@ module clb_mmu_proof_resp
           assert (lr_count_r != '0);
           assert (o_rid == lr_id_r[0]);
           assert (o_rresp == RESP_SLVERR);
-          assert (o_rdata[TAG_W-1:0] == '0);
+          assert (o_rdata[TAG_BITS-1:0] == '0);
           assert (o_rlast == (lr_beat_r == lr_len_r[0]));
         end else begin
           assert (dr_count_r != '0);
-          assert ((o_rid == dr_id_r[0]) && (o_rdata[TAG_W-1:0] == dr_tag_r[0]) && (o_rresp == dr_resp_r[0])
+          assert ((o_rid == dr_id_r[0]) && (o_rdata[TAG_BITS-1:0] == dr_tag_r[0]) && (o_rresp == dr_resp_r[0])
                   && (o_rlast == dr_last_r[0]));
         end
       end

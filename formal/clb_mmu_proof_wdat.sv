@@ -6,7 +6,7 @@ module clb_mmu_proof_wdat
   parameter int DATA_W = 128,
   parameter int NUM_DEC = 4,
   localparam int STRB_W = DATA_W / 8,
-  localparam int TAG_W = 2,
+  localparam int TAG_BITS = 2,
   localparam int DEPTH = 8,
   localparam int CNT_W = 4
 ) (
@@ -111,12 +111,12 @@ module clb_mmu_proof_wdat
     end
   end
 
-  // Forwarded beat shadow in upstream order. Only the low TAG_W data and strobe bits are kept and
+  // Forwarded beat shadow in upstream order. Only the low TAG_BITS data and strobe bits are kept and
   // checked, because the unit moves every bit of a beat alike.
   logic             fwd_take;
   logic             drop_take;
-  logic [DEPTH-1:0][TAG_W-1:0] fw_data_r;
-  logic [DEPTH-1:0][TAG_W-1:0] fw_strb_r;
+  logic [DEPTH-1:0][TAG_BITS-1:0] fw_data_r;
+  logic [DEPTH-1:0][TAG_BITS-1:0] fw_strb_r;
   logic [DEPTH-1:0]            fw_last_r;
   logic [CNT_W-1:0]            fw_count_r;
   logic [CNT_W-1:0]            fw_after_pop;
@@ -141,8 +141,8 @@ module clb_mmu_proof_wdat
         end
       end
       if (fwd_take) begin
-        fw_data_r[fw_after_pop] <= i_wdata[TAG_W-1:0];
-        fw_strb_r[fw_after_pop] <= i_wstrb[TAG_W-1:0];
+        fw_data_r[fw_after_pop] <= i_wdata[TAG_BITS-1:0];
+        fw_strb_r[fw_after_pop] <= i_wstrb[TAG_BITS-1:0];
         fw_last_r[fw_after_pop] <= i_wlast;
       end
     end
@@ -161,7 +161,7 @@ module clb_mmu_proof_wdat
       if (w_take) assert (dec_count_r != '0);
       if (o_m_wvalid) begin
         assert (fw_count_r != '0);
-        assert ((o_m_wdata[TAG_W-1:0] == fw_data_r[0]) && (o_m_wstrb[TAG_W-1:0] == fw_strb_r[0])
+        assert ((o_m_wdata[TAG_BITS-1:0] == fw_data_r[0]) && (o_m_wstrb[TAG_BITS-1:0] == fw_strb_r[0])
                 && (o_m_wlast == fw_last_r[0]));
       end
 
@@ -179,8 +179,8 @@ module clb_mmu_proof_wdat
       assert (32'(u_dut.dec_wr_ptr_r) == ((32'(u_dut.dec_rd_ptr_r) + 32'(u_dut.dec_count_r)) % NUM_DEC));
       assert (fw_count_r == CNT_W'(u_dut.u_slice.out_valid_r) + CNT_W'(u_dut.u_slice.skid_valid_r));
       if (u_dut.u_slice.skid_valid_r) begin
-        assert ((u_dut.u_slice.skid_data_r[TAG_W-1+STRB_W+1:STRB_W+1] == fw_data_r[1])
-                && (u_dut.u_slice.skid_data_r[TAG_W:1] == fw_strb_r[1])
+        assert ((u_dut.u_slice.skid_data_r[TAG_BITS-1+STRB_W+1:STRB_W+1] == fw_data_r[1])
+                && (u_dut.u_slice.skid_data_r[TAG_BITS:1] == fw_strb_r[1])
                 && (u_dut.u_slice.skid_data_r[0] == fw_last_r[1]));
       end
 `endif
