@@ -7,6 +7,8 @@ mmu_inv_req_rd prove req rd
 mmu_inv_req_rd_cover cover req rd
 mmu_inv_req_wr prove req wr
 mmu_inv_req_wr_cover cover req wr
+mmu_inv_wc prove wc
+mmu_inv_wc_cover cover wc
 
 [options]
 prove: mode prove
@@ -26,6 +28,8 @@ tlb: prep -top clb_mmu_proof_tlb
 rd: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_INV_REQ -f rtl/clb_mmu.f clb_mmu_proof_inv.sv --top clb_mmu_proof_inv -G IS_WRITE=0
 wr: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_INV_REQ -f rtl/clb_mmu.f clb_mmu_proof_inv.sv --top clb_mmu_proof_inv -G IS_WRITE=1
 req: prep -top clb_mmu_proof_inv
+wc: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_inv_wc.sv --top clb_mmu_proof_inv_wc
+wc: prep -top clb_mmu_proof_inv_wc
 req: delete t:$check n:u_dut.* %i n:u_dut.u_age.age_ok_a n:u_dut.write_excl_a n:u_dut.u_issue.write_pending_a n:u_dut.u_entry.lookup_entry_a n:u_dut.lookup_sent_a %u %u %u %u %d
 flatten
 setundef -undriven -anyseq
@@ -44,3 +48,4 @@ rtl ../build/formal/unit_rtl_mmu
 rtl/clb_mmu.f ../rtl/clb_mmu.f
 clb_mmu_proof_tlb.sv
 clb_mmu_proof_inv.sv
+clb_mmu_proof_inv_wc.sv
