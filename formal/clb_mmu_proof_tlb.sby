@@ -9,6 +9,8 @@ mmu_inv_req_wr prove req wr
 mmu_inv_req_wr_cover cover req wr
 mmu_inv_wc prove wc
 mmu_inv_wc_cover cover wc
+mmu_inv_wdec prove wdat
+mmu_inv_wdec_cover cover wdat
 
 [options]
 prove: mode prove
@@ -30,6 +32,8 @@ wr: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_INV_REQ -f rtl/clb_mmu.f clb_mmu_pr
 req: prep -top clb_mmu_proof_inv
 wc: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_inv_wc.sv --top clb_mmu_proof_inv_wc
 wc: prep -top clb_mmu_proof_inv_wc
+wdat: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_inv_wdat.sv --top clb_mmu_proof_inv_wdat
+wdat: prep -top clb_mmu_proof_inv_wdat
 req: delete t:$check n:u_dut.* %i n:u_dut.u_age.age_ok_a n:u_dut.write_excl_a n:u_dut.u_issue.write_pending_a n:u_dut.u_entry.lookup_entry_a n:u_dut.lookup_sent_a %u %u %u %u %d
 flatten
 setundef -undriven -anyseq
@@ -49,3 +53,4 @@ rtl/clb_mmu.f ../rtl/clb_mmu.f
 clb_mmu_proof_tlb.sv
 clb_mmu_proof_inv.sv
 clb_mmu_proof_inv_wc.sv
+clb_mmu_proof_inv_wdat.sv
