@@ -83,7 +83,7 @@ module clb_mmu_proof_tlb
         && (((a.vpn ^ b.vpn) & ~(size_vpn_mask(a.size) | size_vpn_mask(b.size))) == '0);
   endfunction
 
-  // Walker rules at the fill port, asserted by the TLB itself and proved on the walker
+  // Walker rules at the fill port, which the TLB also asserts
   always_comb begin
     if (i_fill_valid) begin
       assume (i_fill.size inside {PAGE_4K, PAGE_2M, PAGE_1G});
