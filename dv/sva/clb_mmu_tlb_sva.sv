@@ -385,6 +385,20 @@ module clb_mmu_req_sva
 
 endmodule
 
+// W decision room: lost only to a push
+module clb_mmu_wdat_sva (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_dec_valid,
+  input logic o_dec_ready
+);
+
+  dec_room_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec_ready && !i_dec_valid |=> o_dec_ready)
+    else $error("W decision room withdrawn without a push");
+
+endmodule
+
 bind clb_mmu_tlb clb_mmu_tlb_sva #(
   .NUM_TLB  (NUM_TLB),
   .NUM_PORTS(NUM_PORTS)
@@ -404,3 +418,5 @@ bind clb_mmu_wcache clb_mmu_wcache_sva #(
 bind clb_mmu_req clb_mmu_req_sva #(
   .NUM_Q(NUM_Q)
 ) u_req_sva (.*);
+
+bind clb_mmu_wdat clb_mmu_wdat_sva u_wdat_sva (.*);
