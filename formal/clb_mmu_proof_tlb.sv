@@ -194,6 +194,14 @@ module clb_mmu_proof_tlb
   logic [NUM_PORTS-1:0]                 lk2_mark_r;
   logic [NUM_PORTS-1:0]                 lk1_late_r;
   logic [NUM_PORTS-1:0]                 lk2_late_r;
+  logic [NUM_PORTS-1:0][CTX_W-1:0]      ctx1_r;
+  logic [NUM_PORTS-1:0][CTX_W-1:0]      ctx2_r;
+  logic [NUM_PORTS-1:0][VPN_W-1:0]      vpn1_r;
+  logic [NUM_PORTS-1:0][VPN_W-1:0]      vpn2_r;
+  logic [NUM_PORTS-1:0][PROT_W-1:0]     prot1_r;
+  logic [NUM_PORTS-1:0][PROT_W-1:0]     prot2_r;
+  logic [NUM_PORTS-1:0]                 write1_r;
+  logic [NUM_PORTS-1:0]                 write2_r;
   logic                                 killed_fill_r;
   logic                                 inv_r;
   logic                                 fill_r;
@@ -231,7 +239,28 @@ module clb_mmu_proof_tlb
       if (mark_now && fill_r && overlaps(fill_prev_r, i_fill) && !inv_r && !i_inv_valid) race_r <= 1'b1;
     end
     fill_prev_r <= i_fill;
+    ctx1_r      <= i_lookup_ctx;
+    ctx2_r      <= ctx1_r;
+    vpn1_r      <= i_lookup_vpn;
+    vpn2_r      <= vpn1_r;
+    prot1_r     <= i_lookup_prot;
+    prot2_r     <= prot1_r;
+    write1_r    <= i_lookup_write;
+    write2_r    <= write1_r;
   end
+
+  // Select stage of each port, for the hit invariants
+  logic [NUM_PORTS-1:0][NUM_TLB-1:0] s1_match;
+  logic [NUM_PORTS-1:0]              s1_valid;
+  logic [NUM_PORTS-1:0][2*LEVEL_BITS-1:0] s1_vpn;
+  logic [NUM_PORTS-1:0][PROT_W-1:0]     s1_prot;
+  logic [NUM_PORTS-1:0]                 s1_write;
+
+  assign s1_match = {u_dut.g_port[1].u_port.s1_match_r, u_dut.g_port[0].u_port.s1_match_r};
+  assign s1_valid = {u_dut.g_port[1].u_port.s1_valid_r, u_dut.g_port[0].u_port.s1_valid_r};
+  assign s1_vpn   = {u_dut.g_port[1].u_port.s1_vpn_r, u_dut.g_port[0].u_port.s1_vpn_r};
+  assign s1_prot  = {u_dut.g_port[1].u_port.s1_prot_r, u_dut.g_port[0].u_port.s1_prot_r};
+  assign s1_write = {u_dut.g_port[1].u_port.s1_write_r, u_dut.g_port[0].u_port.s1_write_r};
 
   // Properties
   always @(posedge i_clk) begin
@@ -271,9 +300,32 @@ module clb_mmu_proof_tlb
         if (removed_r && o_lookup_hit[p]) assert (o_lookup_ppn[p][PPN_W-1:MARK_LO] != mark_r);
       end
 
+      // A hit that carries the marked translation answers a lookup that the translation covers,
+      // with its page, the lookup's offset bits below the page size and its permission check
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (mark_seen_r && o_lookup_hit[p] && (o_lookup_ppn[p][PPN_W-1:MARK_LO] == mark_r)) begin
+          assert (ctx2_r[p] == mark_fill_r.ctx);
+          assert (((vpn2_r[p] ^ mark_fill_r.vpn) & ~size_vpn_mask(mark_fill_r.size)) == '0);
+          assert (o_lookup_ppn[p] == ((mark_fill_r.ppn & ~PPN_W'(size_vpn_mask(mark_fill_r.size)))
+                                     | (PPN_W'(vpn2_r[p]) & PPN_W'(size_vpn_mask(mark_fill_r.size)))));
+          assert (o_lookup_perm_ok[p] == perm_ok(mark_fill_r.perm, prot2_r[p], write2_r[p]));
+        end
+      end
+
       // Invariants that make the induction close
       assert (!overlap);
       assert (pend_apart);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        assert (s1_vpn[p] == vpn1_r[p][2*LEVEL_BITS-1:0]);
+        assert (s1_prot[p] == prot1_r[p]);
+        assert (s1_write[p] == write1_r[p]);
+        for (int e = 0; e < NUM_TLB; e++) begin
+          if (s1_valid[p] && s1_match[p][e] && valid[e]) begin
+            assert (u_dut.entry_r[e].ctx == ctx1_r[p]);
+            assert (((u_dut.entry_r[e].vpn ^ vpn1_r[p]) & ~size_vpn_mask(u_dut.entry_r[e].size)) == '0);
+          end
+        end
+      end
       if (removed_r) begin
         for (int e = 0; e < NUM_TLB; e++) begin
           if (valid[e]) assert (u_dut.entry_r[e].ppn[PPN_W-1:MARK_LO] != mark_r);
