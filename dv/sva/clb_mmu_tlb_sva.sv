@@ -56,7 +56,10 @@ module clb_mmu_tlb_sva
   input logic                             i_rst_n,
   input logic [NUM_PORTS-1:0][CTX_W-1:0]  i_lookup_ctx,
   input logic [NUM_PORTS-1:0][VPN_W-1:0]  i_lookup_vpn,
+  input logic [NUM_PORTS-1:0][PROT_W-1:0] i_lookup_prot,
+  input logic [NUM_PORTS-1:0]             i_lookup_write,
   input logic [NUM_PORTS-1:0]             o_lookup_hit,
+  input logic [NUM_PORTS-1:0]             o_lookup_perm_ok,
   input logic [NUM_PORTS-1:0][PPN_W-1:0]  o_lookup_ppn,
   input logic                             i_fill_valid,
   input tlb_entry_t                       i_fill,
@@ -112,16 +115,26 @@ module clb_mmu_tlb_sva
   logic [NUM_PORTS-1:0][CTX_W-1:0] ctx2_r;
   logic [NUM_PORTS-1:0][VPN_W-1:0] vpn1_r;
   logic [NUM_PORTS-1:0][VPN_W-1:0] vpn2_r;
+  logic [NUM_PORTS-1:0][PROT_W-1:0] prot1_r;
+  logic [NUM_PORTS-1:0][PROT_W-1:0] prot2_r;
+  logic [NUM_PORTS-1:0]             write1_r;
+  logic [NUM_PORTS-1:0]             write2_r;
 
   always_ff @(posedge i_clk) begin
-    ctx1_r <= i_lookup_ctx;
-    ctx2_r <= ctx1_r;
-    vpn1_r <= i_lookup_vpn;
-    vpn2_r <= vpn1_r;
+    ctx1_r   <= i_lookup_ctx;
+    ctx2_r   <= ctx1_r;
+    vpn1_r   <= i_lookup_vpn;
+    vpn2_r   <= vpn1_r;
+    prot1_r  <= i_lookup_prot;
+    prot2_r  <= prot1_r;
+    write1_r <= i_lookup_write;
+    write2_r <= write1_r;
   end
 
-  // Find the newest fill that gives each hit and check that no command removed it
+  // Find the newest fill that gives each hit, and check that no command removed it and that the
+  // hit carries the lookup's offset bits below the page size and the fill's permission check
   logic [NUM_PORTS-1:0] stale_hit;
+  logic [NUM_PORTS-1:0] wrong_hit;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -130,6 +143,7 @@ module clb_mmu_tlb_sva
       int slot;
       found        = 1'b0;
       stale_hit[p] = 1'b0;
+      wrong_hit[p] = 1'b0;
       for (int age = 1; age <= NUM_SHADOW; age++) begin
         slot = (int'(shadow_head_r) - age + NUM_SHADOW) % NUM_SHADOW;
         mask = size_vpn_mask(shadow_r[slot].size);
@@ -138,6 +152,8 @@ module clb_mmu_tlb_sva
             && (((shadow_r[slot].ppn ^ o_lookup_ppn[p]) & ~PPN_W'(mask)) == '0)) begin
           found        = 1'b1;
           stale_hit[p] = shadow_removed_r[slot];
+          wrong_hit[p] = (((o_lookup_ppn[p] ^ PPN_W'(vpn2_r[p])) & PPN_W'(mask)) != '0)
+                      || (o_lookup_perm_ok[p] != perm_ok(shadow_r[slot].perm, prot2_r[p], write2_r[p]));
         end
       end
     end
@@ -152,6 +168,9 @@ module clb_mmu_tlb_sva
 
     removed_hit_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_hit[p] |-> !stale_hit[p])
       else $error("TLB lookup port %0d returns a translation that a command removed", p);
+
+    hit_fields_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_hit[p] |-> !wrong_hit[p])
+      else $error("TLB lookup port %0d returns wrong offset bits or permission check", p);
   end
 
 endmodule
