@@ -188,8 +188,6 @@ module clb_mmu_proof_tlb
   end
 
   // Lookups as the ports see them, for the witnesses
-  logic [NUM_PORTS-1:0]                 lk1_r;
-  logic [NUM_PORTS-1:0]                 lk2_r;
   logic [NUM_PORTS-1:0]                 lk1_mark_r;
   logic [NUM_PORTS-1:0]                 lk2_mark_r;
   logic [NUM_PORTS-1:0]                 lk1_late_r;
@@ -211,8 +209,6 @@ module clb_mmu_proof_tlb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lk1_r         <= '0;
-      lk2_r         <= '0;
       lk1_mark_r    <= '0;
       lk2_mark_r    <= '0;
       lk1_late_r    <= '0;
@@ -224,12 +220,10 @@ module clb_mmu_proof_tlb
       mark_hit_r    <= 1'b0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        lk1_r[p]      <= i_lookup_valid[p];
         lk1_mark_r[p] <= i_lookup_valid[p] && mark_seen_r && (i_lookup_ctx[p] == mark_fill_r.ctx)
                       && (((i_lookup_vpn[p] ^ mark_fill_r.vpn) & ~size_vpn_mask(mark_fill_r.size)) == '0);
         lk1_late_r[p] <= i_lookup_valid[p] && inv_r && removed_r;
       end
-      lk2_r      <= lk1_r;
       lk2_mark_r <= lk1_mark_r;
       lk2_late_r <= lk1_late_r;
       inv_r      <= i_inv_valid;
