@@ -1,0 +1,2 @@
+rtl/clb_mmu_pkg.sv
+rtl/clb_mmu_wdat.sv
