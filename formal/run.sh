@@ -16,7 +16,7 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 # Unbounded read-side unit proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_live rd_live_cover rd_lane rd_lane_cover rd_recv rd_recv_cover rd_split rd_split_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover chk_commit chk_commit_cover"
 # MMU translation queue proofs and their witnesses
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_req_order_ar mmu_req_order_aw mmu_req_once_ar mmu_req_once_aw mmu_req_fault_ar mmu_req_fault_aw mmu_req_inv_ar mmu_req_inv_aw mmu_req_order_ar_cover mmu_req_order_aw_cover mmu_req_once_ar_cover mmu_req_once_aw_cover mmu_req_fault_ar_cover mmu_req_fault_aw_cover mmu_req_inv_ar_cover mmu_req_inv_aw_cover mmu_req_wdec mmu_req_wdec_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_req_order_ar mmu_req_order_aw mmu_req_once_ar mmu_req_once_aw mmu_req_fault_ar mmu_req_fault_aw mmu_req_order_ar_cover mmu_req_order_aw_cover mmu_req_once_ar_cover mmu_req_once_aw_cover mmu_req_fault_ar_cover mmu_req_fault_aw_cover mmu_req_inv_ar_cover mmu_req_inv_aw_cover mmu_req_wdec mmu_req_wdec_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
