@@ -125,6 +125,9 @@ module clb_mmu_req_sva
     bit      err_out;
     serial_t serial;
     int      count;
+    bit      out_known;
+    bit      err_known;
+    bit      listed [NUM_IDS];
 
     issue_out = o_m_avalid && i_m_aready;
     err_out   = o_err_valid && i_err_ready;
@@ -161,20 +164,23 @@ module clb_mmu_req_sva
       end
 
       // Check the ID table counts against the bursts issued and not done
-      for (int x = 0; x < NUM_IDS; x++) begin
-        bit found;
-        count = sent[x];
-        if (issue_busy && pend.exists(out_serial) && (pend[out_serial].id == ID_W'(x))) count++;
-        if (err_busy && pend.exists(err_serial) && (pend[err_serial].id == ID_W'(x))) count++;
-        found = 0;
-        for (int k = 0; k < NUM_IDT; k++) begin
-          if (idt_valid[k] && (idt_id[k] == ID_W'(x))) begin
-            found = 1;
-            if ((int'(idt_cnt[k][0]) + int'(idt_cnt[k][1])) != count) count_bad_r <= 1;
-          end
+      out_known = issue_busy && pend.exists(out_serial);
+      err_known = err_busy && pend.exists(err_serial);
+      for (int x = 0; x < NUM_IDS; x++) listed[x] = 0;
+      for (int k = 0; k < NUM_IDT; k++) begin
+        if (idt_valid[k]) begin
+          listed[idt_id[k]] = 1;
+          count = sent[idt_id[k]];
+          if (out_known && (pend[out_serial].id == idt_id[k])) count++;
+          if (err_known && (pend[err_serial].id == idt_id[k])) count++;
+          if ((int'(idt_cnt[k][0]) + int'(idt_cnt[k][1])) != count) count_bad_r <= 1;
         end
-        if ((count != 0) && !found) count_bad_r <= 1;
       end
+      for (int x = 0; x < NUM_IDS; x++) begin
+        if (!listed[x] && (sent[x] != 0)) count_bad_r <= 1;
+      end
+      if (out_known && !listed[pend[out_serial].id]) count_bad_r <= 1;
+      if (err_known && !listed[pend[err_serial].id]) count_bad_r <= 1;
 
       // Neighbours: a done only for a burst that left, and a generation flip only once the other
       // generation was idle
