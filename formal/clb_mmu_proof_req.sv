@@ -176,8 +176,8 @@ module clb_mmu_proof_req
     if (!started_r) assume (!i_rst_n);
   end
 
-  // Port events. Each burst carries a mark in AxLEN[2:0] and AxADDR[2:0], which the queue only
-  // passes along, so that the leaving port and the fault report name it.
+  // Port events. Each burst carries a mark in AxLEN[2:0], AxADDR[2:0] and AxADDR[14:12], which the
+  // queue only passes along, so that the leaving port, the fault report and the walk request name it.
   logic                 accept;
   logic                 issue_out;
   logic                 err_out;
@@ -186,6 +186,8 @@ module clb_mmu_proof_req
   logic [MARK_W-1:0]    mark_issue;
   logic [MARK_W-1:0]    mark_err;
   logic [MARK_W-1:0]    mark_report;
+  logic                 walk_out;
+  logic [MARK_W-1:0]    mark_walk;
   logic [STREAM_W-1:0]  in_stream;
   logic [CTX_W-1:0]     in_ctx;
   logic                 in_high;
@@ -199,6 +201,8 @@ module clb_mmu_proof_req
   assign mark_issue  = o_m_alen[MARK_W-1:0];
   assign mark_err    = o_err_len[MARK_W-1:0];
   assign mark_report = o_fault.va[MARK_W-1:0];
+  assign walk_out    = o_walk_valid && i_walk_ready && !o_walk_req.hint;
+  assign mark_walk   = o_walk_req.vpn[MARK_W-1:0];
 
   // Classify the new burst from the configuration ports
   assign in_stream = i_auser[5:3];
@@ -223,6 +227,9 @@ module clb_mmu_proof_req
   logic [NUM_MARK-1:0][NUM_MARK-1:0]   older_r;
   logic [NUM_MARK-1:0]                 reported_r;
   logic [NUM_MARK-1:0]                 cfg_fault_r;
+  logic [NUM_MARK-1:0]                 walking_r;
+  logic [NUM_MARK-1:0][WALK_ID_W-1:0]  walk_slot_r;
+  logic [NUM_MARK-1:0]                 walk_fault_r;
   logic [NUM_IDS-1:0][1:0][CNT_W-1:0]  out_r;
   logic [NUM_IDS-1:0]                  err_sent_r;
   logic                                gen_last_r;
@@ -257,6 +264,8 @@ module clb_mmu_proof_req
       older_r     <= '0;
       reported_r  <= '0;
       cfg_fault_r <= '0;
+      walking_r   <= '0;
+      walk_fault_r <= '0;
       out_r       <= '0;
       err_sent_r  <= '0;
     end else begin
@@ -265,9 +274,21 @@ module clb_mmu_proof_req
           live_r[t]     <= 1'b0;
           older_r[t]    <= '0;
           reported_r[t] <= 1'b0;
+          walk_fault_r[t] <= 1'b0;
           for (int u = 0; u < NUM_MARK; u++) older_r[u][t] <= 1'b0;
         end
         if (report && (mark_report == MARK_W'(t))) reported_r[t] <= 1'b1;
+      end
+      // Follow demand walks by the slot the walker gave them, and note a faulting result
+      for (int t = 0; t < NUM_MARK; t++) begin
+        if (i_walk_done_valid && walking_r[t] && (walk_slot_r[t] == i_walk_done_slot)) begin
+          walking_r[t] <= 1'b0;
+          if (i_walk_done.fault != FAULT_NONE) walk_fault_r[t] <= 1'b1;
+        end
+      end
+      if (walk_out) begin
+        walking_r[mark_walk]   <= 1'b1;
+        walk_slot_r[mark_walk] <= i_walk_slot;
       end
       if (accept) begin
         live_r[mark_in]      <= 1'b1;
@@ -277,6 +298,8 @@ module clb_mmu_proof_req
                                        & ~(err_out ? (NUM_MARK'(1) << mark_err) : '0);
         reported_r[mark_in]  <= 1'b0;
         cfg_fault_r[mark_in] <= in_fault;
+        walking_r[mark_in]    <= 1'b0;
+        walk_fault_r[mark_in] <= 1'b0;
       end
       for (int x = 0; x < NUM_IDS; x++) begin
         for (int g = 0; g < 2; g++) begin
@@ -317,7 +340,10 @@ module clb_mmu_proof_req
                 && (i_asize == up_size_r) && (i_aburst == up_burst_r) && (i_aprot == up_prot_r)
                 && (i_auser == up_user_r));
       end
-      if (i_avalid) assume (!live_r[mark_in] && (i_aaddr[MARK_W-1:0] == mark_in));
+      if (i_avalid) begin
+        assume (!live_r[mark_in] && (i_aaddr[MARK_W-1:0] == mark_in));
+        assume (i_aaddr[PAGE_OFS_W+:MARK_W] == mark_in);
+      end
       if (i_done_valid) assume ((out_r[i_done_id][0] != '0) || (out_r[i_done_id][1] != '0));
       if (i_gen != gen_last_r) assume (!gen_busy_last_r[!gen_last_r]);
       if (IS_WRITE && wdec_ready_last_r && !wdec_push_last_r) assume (wdec_ready);
@@ -408,7 +434,7 @@ module clb_mmu_proof_req
 `ifdef CLB_MMU_PROOF_REQ_FAULT
       // A fault is reported once, leaves only after its report and never goes downstream
       if (report) assert (live_r[mark_report] && !reported_r[mark_report] && (o_fault.id == 8'(id_r[mark_report])));
-      if (issue_out) assert (!reported_r[mark_issue] && !cfg_fault_r[mark_issue]);
+      if (issue_out) assert (!reported_r[mark_issue] && !cfg_fault_r[mark_issue] && !walk_fault_r[mark_issue]);
       if (err_out) assert (reported_r[mark_err]);
       // Each write takes exactly one W decision, forward with its AW and drop with its fault
       if (IS_WRITE) begin
@@ -475,7 +501,8 @@ module clb_mmu_proof_req
       for (int t = 0; t < NUM_MARK; t++) begin
         assert (live_r[t] == (in_queue[t] || in_out[t] || in_err[t]));
         assert (32'(in_queue[t]) + 32'(in_out[t]) + 32'(in_err[t]) <= 1);
-        if (!live_r[t]) assert ((older_r[t] == '0) && !reported_r[t]);
+        if (!live_r[t]) assert ((older_r[t] == '0) && !reported_r[t] && !walking_r[t] && !walk_fault_r[t]);
+        if (walking_r[t]) assert (in_queue[t]);
         assert (!older_r[t][t]);
         for (int u = 0; u < NUM_MARK; u++) begin
           if (live_r[t] && live_r[u] && (t != u)) assert (older_r[t][u] != older_r[u][t]);
@@ -488,7 +515,10 @@ module clb_mmu_proof_req
           assert (u_dut.entry_gen[i] == gen_r[q_mark[i]]);
           assert (u_dut.entry_offset[i][MARK_W-1:0] == q_mark[i]);
           assert (u_dut.u_entry.reported_r[i] == (reported_r[q_mark[i]] || (report && (mark_report == q_mark[i]))));
-          if (u_dut.u_entry.reported_r[i] || cfg_fault_r[q_mark[i]]) assert (q_state[i] == ST_FAULT);
+          if (u_dut.u_entry.reported_r[i] || cfg_fault_r[q_mark[i]] || walk_fault_r[q_mark[i]]) assert (q_state[i] == ST_FAULT);
+          assert (u_dut.entry_vpn[i][MARK_W-1:0] == q_mark[i]);
+          assert (walking_r[q_mark[i]] == (q_state[i] == ST_WALK));
+          if (q_state[i] == ST_WALK) assert (walk_slot_r[q_mark[i]] == u_dut.u_entry.slot_r[i]);
           for (int j = 0; j < NUM_Q; j++) begin
             if (q_valid[j] && (i != j)) assert (q_mark[i] != q_mark[j]);
           end
@@ -497,7 +527,7 @@ module clb_mmu_proof_req
       // The issue register holds the oldest live burst of its ID, or the oldest write
       if (out_valid) begin
         assert (live_r[out_mark] && (u_dut.u_issue.out_id_r == id_r[out_mark]) && (u_dut.u_issue.out_gen_r == gen_r[out_mark]));
-        assert (!has_elder(out_mark) && !reported_r[out_mark] && !cfg_fault_r[out_mark]);
+        assert (!has_elder(out_mark) && !reported_r[out_mark] && !cfg_fault_r[out_mark] && !walk_fault_r[out_mark]);
         assert (u_dut.u_issue.out_addr_r[MARK_W-1:0] == out_mark);
         for (int q = 0; q < NUM_Q; q++) begin
           if (out_pending && u_dut.u_issue.out_sel_r[q]) assert (q_valid[q] && (q_mark[q] == out_mark));
@@ -507,7 +537,8 @@ module clb_mmu_proof_req
         assert (live_r[err_mark] && (u_dut.u_fault.err_id_r == id_r[err_mark]));
         assert (!has_elder(err_mark) && reported_r[err_mark]);
       end
-      // Lookup and walk registers point at entries waiting for them
+      // Lookup and walk registers point at entries waiting for them, and a demand walk names its mark
+      if (u_dut.u_walk.req_valid_r) assert (u_dut.u_walk.req_vpn_r[MARK_W-1:0] == q_mark[u_dut.u_walk.req_idx_r]);
       assert (onehot0(u_dut.lookup_sel_r) && onehot0(u_dut.result_pipe_r) && onehot0(u_dut.result_sel_r));
       assert ((u_dut.lookup_sel_r & u_dut.result_pipe_r) == '0);
       assert ((u_dut.lookup_sel_r & u_dut.result_sel_r) == '0);
@@ -563,7 +594,7 @@ module clb_mmu_proof_req
       if (!IS_WRITE) cover (issue_out && err_out);
 `elsif CLB_MMU_PROOF_REQ_FAULT
       // A walk fault and a configuration fault leave, and a write's drop decision goes out
-      cover (err_out && !cfg_fault_r[mark_err]);
+      cover (err_out && walk_fault_r[mark_err]);
       cover (err_out && cfg_fault_r[mark_err]);
       cover (IS_WRITE ? (o_wdec_valid && wdec_ready && o_wdec_drop) : report);
 `else
