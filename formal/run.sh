@@ -19,6 +19,8 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_live rd_live_cover rd_lane rd_lane_cover rd_recv rd_recv_cover rd_split rd_split_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover chk_commit chk_commit_cover"
 # MMU response and W path proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_resp_b mmu_resp_b_cover mmu_resp_r mmu_resp_r_cover mmu_resp_units mmu_resp_units_cover mmu_resp_live mmu_resp_live_cover mmu_wdat_beats mmu_wdat_beats_cover mmu_wdat_units mmu_wdat_units_cover mmu_wdat_live mmu_wdat_live_cover"
+# MMU translation queue proofs and their witnesses
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_req_order_ar mmu_req_order_aw mmu_req_once_ar mmu_req_once_aw mmu_req_fault_ar mmu_req_fault_aw mmu_req_order_ar_cover mmu_req_order_aw_cover mmu_req_once_ar_cover mmu_req_once_aw_cover mmu_req_fault_ar_cover mmu_req_fault_aw_cover mmu_req_inv_ar_cover mmu_req_inv_aw_cover mmu_req_wdec mmu_req_wdec_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
@@ -64,6 +66,7 @@ run_task() {
     chk_*) sby_file=clb_proof_chk.sby ;;
     mmu_resp_*|mmu_wdat_*) sby_file=clb_mmu_proof_resp.sby ;;
     mmu_tlb_*|mmu_inv_*) sby_file=clb_mmu_proof_tlb.sby ;;
+    mmu_req_*) sby_file=clb_mmu_proof_req.sby ;;
   esac
   start=$(date +%s)
   echo "formal: $task started"
