@@ -61,6 +61,7 @@ def convert(body, label):
     body = body.replace('!$isunknown', '1\'b1 || $isunknown')
     body = replace_call(body, '$isunknown', lambda inner: '1\'b0')
     body = replace_call(body, '$stable', lambda inner: '((' + inner + ') == $past(' + inner + '))')
+    body = replace_call(body, '$changed', lambda inner: '((' + inner + ') != $past(' + inner + '))')
     body = replace_call(body, '$rose', lambda inner: '((' + inner + ') && !$past(' + inner + '))')
     body = replace_call(body, '$fell', lambda inner: '(!(' + inner + ') && $past(' + inner + '))')
     body = replace_call(body, '$onehot0', lambda inner: '(((' + inner + ') & ((' + inner + ') - 1)) == 0)')
