@@ -15,6 +15,8 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks wr_order wr_fail wr_acktime wr_acktime_chk wr_acktime_failing wr_bresp wr_btime wr_link wr_ackgap wr_wdat wr_wdone wr_chk wr_split wr_failtime wr_dstime wr_order_cover wr_fail_cover wr_acktime_cover wr_acktime_chk_cover wr_bresp_cover wr_btime_cover wr_link_cover wr_ackgap_cover wr_wdat_cover wr_chk_cover wr_split_cover wr_failtime_cover wr_dstime_cover"
 # Unbounded read-side unit proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_live rd_live_cover rd_lane rd_lane_cover rd_recv rd_recv_cover rd_split rd_split_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover chk_commit chk_commit_cover"
+# MMU walker and SYNC proofs and their witnesses
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_ptw_end mmu_ptw_end_cover mmu_ptw_glue mmu_ptw_rr mmu_ptw_rr_cover mmu_ptw_wcache mmu_ptw_wcache_cover mmu_ptw_walker mmu_ptw_walker_cover mmu_sync_regs mmu_sync_regs_cover mmu_sync_walk mmu_sync_walk_cover mmu_sync_ar mmu_sync_ar_cover mmu_sync_aw mmu_sync_aw_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
@@ -36,6 +38,7 @@ export out
 # Rewrite the unit assertions into a copy of the RTL
 echo "formal: rewriting unit assertions"
 python3 formal/unit_asserts.py rtl/clb.f "$out/unit_rtl" || exit 1
+python3 formal/unit_asserts.py rtl/clb_mmu.f "$out/unit_rtl_mmu" || exit 1
 
 # Property that each reachability task stands for
 reach_prop() {
@@ -57,6 +60,7 @@ run_task() {
     wr_*) sby_file=clb_proof_wr.sby ;;
     rd_*) sby_file=clb_proof_rd.sby ;;
     chk_*) sby_file=clb_proof_chk.sby ;;
+    mmu_ptw_*|mmu_sync_*) sby_file=clb_mmu_proof_ptw.sby ;;
   esac
   start=$(date +%s)
   echo "formal: $task started"

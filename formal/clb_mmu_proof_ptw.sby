@@ -1,0 +1,105 @@
+[tasks]
+mmu_ptw_end pdr sl
+mmu_ptw_end_cover cover slc
+mmu_ptw_walker bmc inv
+mmu_ptw_walker_cover cover pwc
+mmu_ptw_glue prove gl
+mmu_ptw_rr prove rr
+mmu_ptw_rr_cover cover rrc
+mmu_ptw_wcache prove wc
+mmu_ptw_wcache_cover cover wcc
+mmu_sync_walk prove sw
+mmu_sync_walk_cover cover swc
+mmu_sync_regs prove rg
+mmu_sync_ar bmc rq qar
+mmu_sync_ar_cover cover cqar
+mmu_sync_aw bmc rq qaw
+mmu_sync_ar_ind prove rqi
+mmu_sync_aw_cover cover cqaw
+mmu_sync_regs_cover cover rgc
+
+[options]
+prove: mode prove
+pdr: mode prove
+bmc: mode bmc
+cover: mode cover
+timeout 300
+inv: depth 18
+rg: depth 4
+wc: depth 4
+gl: depth 4
+rr: depth 2
+sl: depth 12
+rq: depth 8
+rqi: depth 6
+sw: depth 4
+cover: depth 24
+pwc: depth 26
+
+[engines]
+prove: smtbmc bitwuzla
+bmc: smtbmc yices
+pdr: abc pdr
+cover: smtbmc yices
+
+[script]
+inv: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_END -D CLB_MMU_PROOF_PTW_INV -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
+pwc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_END -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw -G FREE_BOUND=11
+inv: prep -top clb_mmu_proof_ptw
+pwc: prep -top clb_mmu_proof_ptw
+sl: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_INV -f rtl/clb_mmu.f clb_mmu_proof_ptw_slot.sv --top clb_mmu_proof_ptw_slot
+slc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_slot.sv --top clb_mmu_proof_ptw_slot
+sl: prep -top clb_mmu_proof_ptw_slot
+slc: prep -top clb_mmu_proof_ptw_slot
+gl: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_GLUE -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
+gl: prep -top clb_mmu_proof_ptw
+rr: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_ptw_rr.sv --top clb_mmu_proof_ptw_rr
+rrc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_rr.sv --top clb_mmu_proof_ptw_rr
+rr: prep -top clb_mmu_proof_ptw_rr
+rrc: prep -top clb_mmu_proof_ptw_rr
+wc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_INV -f rtl/clb_mmu.f clb_mmu_proof_ptw_wcache.sv --top clb_mmu_proof_ptw_wcache
+wcc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_wcache.sv --top clb_mmu_proof_ptw_wcache
+wc: prep -top clb_mmu_proof_ptw_wcache
+wcc: prep -top clb_mmu_proof_ptw_wcache
+sw: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_SYNC_WALK -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
+swc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_SYNC_WALK -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
+sw: prep -top clb_mmu_proof_ptw
+swc: prep -top clb_mmu_proof_ptw
+rg: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_sync_regs.sv --top clb_mmu_proof_sync_regs
+rgc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_SYNC_COVER -f rtl/clb_mmu.f clb_mmu_proof_sync_regs.sv --top clb_mmu_proof_sync_regs
+rg: prep -top clb_mmu_proof_sync_regs
+qar: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_sync_req.sv --top clb_mmu_proof_sync_req
+qaw: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_sync_req.sv --top clb_mmu_proof_sync_req -G IS_WRITE=1
+cqar: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_SYNC_COVER -f rtl/clb_mmu.f clb_mmu_proof_sync_req.sv --top clb_mmu_proof_sync_req
+cqaw: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_SYNC_COVER -f rtl/clb_mmu.f clb_mmu_proof_sync_req.sv --top clb_mmu_proof_sync_req -G IS_WRITE=1
+qar: prep -top clb_mmu_proof_sync_req
+rqi: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_SYNC_INV -f rtl/clb_mmu.f clb_mmu_proof_sync_req.sv --top clb_mmu_proof_sync_req
+rqi: prep -top clb_mmu_proof_sync_req
+qaw: prep -top clb_mmu_proof_sync_req
+cqar: prep -top clb_mmu_proof_sync_req
+cqaw: prep -top clb_mmu_proof_sync_req
+rgc: prep -top clb_mmu_proof_sync_regs
+flatten
+setundef -undriven -anyseq
+gl: delete t:$check n:u_dut.* %i
+sw: delete t:$check n:u_dut.* %i n:*start_free_a %d
+swc: delete t:$check n:u_dut.* %i
+memory_map
+opt -fast
+techmap
+opt -fast
+prove: splitnets
+select -set coi t:$check %ci*
+select -set drop * @coi %d
+delete @drop
+opt_clean
+
+[files]
+rtl ../build/formal/unit_rtl_mmu
+rtl/clb_mmu.f ../rtl/clb_mmu.f
+clb_mmu_proof_ptw.sv
+clb_mmu_proof_ptw_slot.sv
+clb_mmu_proof_ptw_rr.sv
+clb_mmu_proof_ptw_wcache.sv
+clb_mmu_proof_sync_regs.sv
+clb_mmu_proof_sync_req.sv
