@@ -6,3 +6,4 @@ dv/mmu/clb_mmu_hs_check.sv
 dv/tb/clb_apb_master.sv
 dv/tb/clb_home.sv
 dv/mmu/clb_mmu_chain_tb.sv
+dv/sva/clb_mmu_ptw_sva.sv

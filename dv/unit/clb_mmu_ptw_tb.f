@@ -9,3 +9,4 @@ rtl/clb_mmu_ptw_prefetch.sv
 rtl/clb_mmu_ptw_port.sv
 rtl/clb_mmu_ptw.sv
 dv/unit/clb_mmu_ptw_tb.sv
+dv/sva/clb_mmu_ptw_sva.sv
