@@ -30,7 +30,7 @@ wc: depth 4
 gl: depth 4
 rr: depth 2
 sl: depth 12
-rq: depth 8
+rq: depth 10
 rqi: depth 6
 sw: depth 4
 cover: depth 24
