@@ -1,23 +1,20 @@
 [tasks]
-mmu_ptw_end pdr sl
-mmu_ptw_end_cover cover slc
-mmu_ptw_walker bmc inv
-mmu_ptw_walker_cover cover pwc
+mmu_ptw_end pdr pr
+mmu_ptw_end_cover cover prc
 mmu_ptw_glue prove gl
-mmu_ptw_rr prove rr
-mmu_ptw_rr_cover cover rrc
 mmu_ptw_wcache prove wc
 mmu_ptw_wcache_cover cover wcc
+mmu_ptw_walker bmc inv
+mmu_ptw_walker_cover cover pwc
+mmu_sync_regs prove rg
+mmu_sync_regs_cover cover rgc
 mmu_sync_walk prove sw
 mmu_sync_walk_cover cover swc
-mmu_sync_regs prove rg
 mmu_sync_ar bmc rq qar
 mmu_sync_ar_cover cover cqar
 mmu_sync_aw bmc rq qaw
-mmu_sync_ar_ind prove rqi
 mmu_sync_aw_cover cover cqaw
-mmu_sync_regs_cover cover rgc
-
+mmu_sync_ar_ind prove rqi
 [options]
 prove: mode prove
 pdr: mode prove
@@ -28,13 +25,12 @@ inv: depth 18
 rg: depth 4
 wc: depth 4
 gl: depth 4
-rr: depth 2
-sl: depth 12
 rq: depth 10
 rqi: depth 6
 sw: depth 4
 cover: depth 24
 pwc: depth 26
+prc: depth 30
 
 [engines]
 prove: smtbmc bitwuzla
@@ -44,19 +40,15 @@ cover: smtbmc yices
 
 [script]
 inv: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_END -D CLB_MMU_PROOF_PTW_INV -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
-pwc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_END -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw -G FREE_BOUND=11
+pwc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_END -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
 inv: prep -top clb_mmu_proof_ptw
 pwc: prep -top clb_mmu_proof_ptw
-sl: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_INV -f rtl/clb_mmu.f clb_mmu_proof_ptw_slot.sv --top clb_mmu_proof_ptw_slot
-slc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_slot.sv --top clb_mmu_proof_ptw_slot
-sl: prep -top clb_mmu_proof_ptw_slot
-slc: prep -top clb_mmu_proof_ptw_slot
+pr: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_ptw_pair.sv --top clb_mmu_proof_ptw_pair
+prc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_pair.sv --top clb_mmu_proof_ptw_pair
+pr: prep -top clb_mmu_proof_ptw_pair
+prc: prep -top clb_mmu_proof_ptw_pair
 gl: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_GLUE -f rtl/clb_mmu.f clb_mmu_proof_ptw.sv --top clb_mmu_proof_ptw
 gl: prep -top clb_mmu_proof_ptw
-rr: read_slang -U SYNTHESIS -f rtl/clb_mmu.f clb_mmu_proof_ptw_rr.sv --top clb_mmu_proof_ptw_rr
-rrc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_rr.sv --top clb_mmu_proof_ptw_rr
-rr: prep -top clb_mmu_proof_ptw_rr
-rrc: prep -top clb_mmu_proof_ptw_rr
 wc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_INV -f rtl/clb_mmu.f clb_mmu_proof_ptw_wcache.sv --top clb_mmu_proof_ptw_wcache
 wcc: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_PTW_COVER -f rtl/clb_mmu.f clb_mmu_proof_ptw_wcache.sv --top clb_mmu_proof_ptw_wcache
 wc: prep -top clb_mmu_proof_ptw_wcache
@@ -98,8 +90,7 @@ opt_clean
 rtl ../build/formal/unit_rtl_mmu
 rtl/clb_mmu.f ../rtl/clb_mmu.f
 clb_mmu_proof_ptw.sv
-clb_mmu_proof_ptw_slot.sv
-clb_mmu_proof_ptw_rr.sv
+clb_mmu_proof_ptw_pair.sv
 clb_mmu_proof_ptw_wcache.sv
 clb_mmu_proof_sync_regs.sv
 clb_mmu_proof_sync_req.sv

@@ -7,7 +7,7 @@ module clb_mmu_proof_ptw
   parameter int NUM_CTX = 2,
   parameter int NUM_PORTS = 2,
   parameter int END_BOUND = 10,
-  parameter int FREE_BOUND = 13,
+  parameter int FREE_BOUND = 11,
   localparam int SLOT_W = WALK_ID_W,
   localparam int CNT_W = 6
 ) (
@@ -313,6 +313,7 @@ module clb_mmu_proof_ptw
         // Each R beat reaches its slot in the next cycle, for a read granted two or more cycles before
         read_valid_a: assert (u_dut.slot_read_valid[s] == r_take_r[s]);
         if (u_dut.slot_read_valid[s]) read_out_a: assert (read_out_r[s] && !read_young_r[s]);
+        if (u_dut.read_grant[s]) read_grant_a: assert (u_dut.slot_read_req[s]);
 
         // A walk granted the result port with a joined request is broadcast in the next cycle
         if (demand_grant_r[s]) bcast_a: assert (done_valid && (done_slot == SLOT_W'(s)));
@@ -321,6 +322,7 @@ module clb_mmu_proof_ptw
         // Start only an idle slot, and join only a joinable walk
         if (u_dut.slot_start[s]) glue_start_a: assert (!slot_busy[s]);
         if (u_dut.slot_join[s]) glue_join_a: assert (u_dut.slot_joinable[s]);
+        if (u_dut.slot_start[s] && u_dut.slot_src_pf[s]) glue_prefetch_a: assert ((slot_busy == '0) && (u_dut.slot_start == (NUM_WALK'(1) << s)));
 
         // Keep the read port consistent with the reads outstanding
         glue_read_a: assert ((int'(u_dut.u_port.ar_valid_r && (u_dut.u_port.ar_id_r == SLOT_W'(s))) +
@@ -346,6 +348,8 @@ module clb_mmu_proof_ptw
                                (u_dut.wc_pipe_valid_r[0] == (granted_r[0][1] || granted_r[1][1])) &&
                                (u_dut.wc_pipe_valid_r[1] == (granted_r[0][2] || granted_r[1][2])));
       glue_grant_one_a: assert (!(granted_r[0] & granted_r[1]));
+      read_grant_one_a: assert ((u_dut.read_grant & (u_dut.read_grant - 1'b1)) == '0);
+      read_valid_one_a: assert ((u_dut.slot_read_valid & (u_dut.slot_read_valid - 1'b1)) == '0);
       if (running_r) glue_rready_a: assert (walk_rready);
       if (done_valid) glue_done_a: assert (u_dut.done_valid_r);
     end

@@ -16,7 +16,7 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 # Unbounded read-side unit proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_live rd_live_cover rd_lane rd_lane_cover rd_recv rd_recv_cover rd_split rd_split_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover chk_commit chk_commit_cover"
 # MMU walker and SYNC proofs and their witnesses
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_ptw_end mmu_ptw_end_cover mmu_ptw_glue mmu_ptw_rr mmu_ptw_rr_cover mmu_ptw_wcache mmu_ptw_wcache_cover mmu_ptw_walker mmu_ptw_walker_cover mmu_sync_regs mmu_sync_regs_cover mmu_sync_walk mmu_sync_walk_cover mmu_sync_ar mmu_sync_ar_cover mmu_sync_aw mmu_sync_aw_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_ptw_end mmu_ptw_end_cover mmu_ptw_glue mmu_ptw_wcache mmu_ptw_wcache_cover mmu_ptw_walker mmu_ptw_walker_cover mmu_sync_regs mmu_sync_regs_cover mmu_sync_walk mmu_sync_walk_cover mmu_sync_ar mmu_sync_ar_cover mmu_sync_aw mmu_sync_aw_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
