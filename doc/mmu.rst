@@ -313,7 +313,7 @@ Walk reads in flight                           NUM_WALK, one per walk slot
 
 With two walk slots, a walk that needs no further descriptor read hands its result to the
 translation queues within 10 cycles of the walk-port R beat that returned its last descriptor, and
-a prefetch walk that no request joined frees its slot within 13 cycles of that beat.
+a prefetch walk that no request joined frees its slot within 11 cycles of that beat.
 
 The measured figures are in the README.
 
