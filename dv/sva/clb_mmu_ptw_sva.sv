@@ -6,7 +6,7 @@ module clb_mmu_ptw_sva
 #(
   parameter int NUM_WALK = 4,
   parameter int END_BOUND = 2 * NUM_WALK + 6,
-  parameter int FREE_BOUND = 3 * NUM_WALK + 7,
+  parameter int FREE_BOUND = 2 * NUM_WALK + 7,
   localparam int SLOT_W = WALK_ID_W,
   localparam int CNT_W = 8
 ) (
