@@ -73,7 +73,8 @@ cqaw: prep -top clb_mmu_proof_sync_req
 rgc: prep -top clb_mmu_proof_sync_regs
 flatten
 setundef -undriven -anyseq
-gl: delete t:$check n:u_dut.* %i
+gl: delete t:$check n:u_dut.g_slot* %i
+gl: delete t:$check n:*walk_end_bound_a n:*walk_step_bound_a %u %i
 sw: delete t:$check n:u_dut.* %i n:*start_free_a %d
 swc: delete t:$check n:u_dut.* %i
 memory_map
