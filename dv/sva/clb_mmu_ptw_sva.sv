@@ -108,6 +108,12 @@ module clb_mmu_ptw_sva
   walk_drain_1_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_gen_busy[1] |-> !held[1])
     else $error("walker reports generation 1 empty with a walk of it in flight");
 
+  walk_rise_0_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_gen_busy[0]) |-> !$past(i_gen))
+    else $error("walker generation 0 turned busy while not current");
+
+  walk_rise_1_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_gen_busy[1]) |-> $past(i_gen))
+    else $error("walker generation 1 turned busy while not current");
+
   final $display("[sva] longest walk end after its last descriptor: %0d cycles, slot free %0d cycles", end_max,
                  free_max);
 
@@ -166,6 +172,12 @@ module clb_mmu_req_sva
   queue_drain_1_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_gen_busy[1] |-> !gen_left[1])
     else $error("translation queue reports generation 1 empty with a burst of it outstanding");
 
+  queue_rise_0_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_gen_busy[0]) |-> !$past(i_gen))
+    else $error("translation queue generation 0 turned busy while not current");
+
+  queue_rise_1_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_gen_busy[1]) |-> $past(i_gen))
+    else $error("translation queue generation 1 turned busy while not current");
+
 endmodule
 
 // SYNC state of the registers
@@ -213,6 +225,9 @@ module clb_mmu_sync_sva
 
   sync_idle_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_active |-> (owe_r == '0))
     else $error("SYNC inactive before every older generation drained");
+
+  sync_flip_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gen != $past(o_gen)) |-> !owe_r[o_gen])
+    else $error("generation flipped to one that has not drained");
 
   sync_pending_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pending |-> owe_r[o_gen])
     else $error("pending SYNC lost");
