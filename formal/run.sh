@@ -21,6 +21,8 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_resp_b mmu_resp_b_cover mmu_resp_r mmu_resp_r_cover mmu_resp_units mmu_resp_units_cover mmu_resp_live mmu_resp_live_cover mmu_wdat_beats mmu_wdat_beats_cover mmu_wdat_units mmu_wdat_units_cover mmu_wdat_live mmu_wdat_live_cover"
 # MMU translation queue proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_req_order_ar mmu_req_order_aw mmu_req_once_ar mmu_req_once_aw mmu_req_fault_ar mmu_req_fault_aw mmu_req_order_ar_cover mmu_req_order_aw_cover mmu_req_once_ar_cover mmu_req_once_aw_cover mmu_req_fault_ar_cover mmu_req_fault_aw_cover mmu_req_inv_ar_cover mmu_req_inv_aw_cover mmu_req_wdec mmu_req_wdec_cover"
+# MMU walker and SYNC proofs and their witnesses
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_ptw_end mmu_ptw_end_cover mmu_ptw_glue mmu_ptw_wcache mmu_ptw_wcache_cover mmu_ptw_walker mmu_ptw_walker_cover mmu_sync_regs mmu_sync_regs_cover mmu_sync_walk mmu_sync_walk_cover mmu_sync_ar mmu_sync_ar_cover mmu_sync_aw mmu_sync_aw_cover"
 
 # Refuse to run without the tools
 for tool in sby yosys yosys-abc yices-smt2 python3; do
@@ -67,6 +69,7 @@ run_task() {
     mmu_resp_*|mmu_wdat_*) sby_file=clb_mmu_proof_resp.sby ;;
     mmu_tlb_*|mmu_inv_*) sby_file=clb_mmu_proof_tlb.sby ;;
     mmu_req_*) sby_file=clb_mmu_proof_req.sby ;;
+    mmu_ptw_*|mmu_sync_*) sby_file=clb_mmu_proof_ptw.sby ;;
   esac
   start=$(date +%s)
   echo "formal: $task started"

@@ -9,3 +9,4 @@ dv/tb/clb_apb_master.sv
 dv/tb/clb_home.sv
 dv/sva/clb_mmu_resp_sva.sv
 dv/mmu/clb_mmu_chain_tb.sv
+dv/sva/clb_mmu_ptw_sva.sv

@@ -9,3 +9,4 @@ dv/sva/clb_mmu_req_sva.sv
 dv/tb/clb_apb_master.sv
 dv/sva/clb_mmu_resp_sva.sv
 dv/mmu/clb_mmu_tb.sv
+dv/sva/clb_mmu_ptw_sva.sv
