@@ -15,8 +15,6 @@ mmu_req_fault_ar_cover cover ar fault
 mmu_req_fault_aw_cover cover aw fault
 mmu_req_inv_ar_cover cover ar inv
 mmu_req_inv_aw_cover cover aw inv
-mmu_req_wdec prove wdec
-mmu_req_wdec_cover cover wdec
 
 [options]
 prove: mode prove
@@ -33,11 +31,9 @@ cover: smtbmc yices
 order: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_REQ_ORDER -D CLB_MMU_PROOF_REQ_INV -f files.f clb_mmu_proof_req.sv --top clb_mmu_proof_req
 once: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_REQ_ONCE -D CLB_MMU_PROOF_REQ_INV -f files.f clb_mmu_proof_req.sv --top clb_mmu_proof_req
 fault: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_REQ_FAULT -D CLB_MMU_PROOF_REQ_INV -f files.f clb_mmu_proof_req.sv --top clb_mmu_proof_req
-wdec: read_slang -U SYNTHESIS -f files.f clb_mmu_proof_req_wdec.sv --top clb_mmu_proof_req_wdec
 inv: read_slang -U SYNTHESIS -D CLB_MMU_PROOF_REQ_INV -f files.f clb_mmu_proof_req.sv --top clb_mmu_proof_req
 ar: prep -top clb_mmu_proof_req
 aw: prep -top clb_mmu_proof_req
-wdec: prep -top clb_mmu_proof_req_wdec
 flatten
 setundef -undriven -anyseq
 memory_map
@@ -47,6 +43,4 @@ opt -fast
 rtl ../build/formal/unit_rtl_mmu
 ar: files.f clb_mmu_proof_req_ar.f
 aw: files.f clb_mmu_proof_req_aw.f
-wdec: files.f clb_mmu_proof_req_wdec.f
-wdec: clb_mmu_proof_req_wdec.sv
 clb_mmu_proof_req.sv

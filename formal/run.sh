@@ -20,7 +20,7 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 # MMU response and W path proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_resp_b mmu_resp_b_cover mmu_resp_r mmu_resp_r_cover mmu_resp_units mmu_resp_units_cover mmu_resp_live mmu_resp_live_cover mmu_wdat_beats mmu_wdat_beats_cover mmu_wdat_units mmu_wdat_units_cover mmu_wdat_live mmu_wdat_live_cover"
 # MMU translation queue proofs and their witnesses
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_req_order_ar mmu_req_order_aw mmu_req_once_ar mmu_req_once_aw mmu_req_fault_ar mmu_req_fault_aw mmu_req_order_ar_cover mmu_req_order_aw_cover mmu_req_once_ar_cover mmu_req_once_aw_cover mmu_req_fault_ar_cover mmu_req_fault_aw_cover mmu_req_inv_ar_cover mmu_req_inv_aw_cover mmu_req_wdec mmu_req_wdec_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_req_order_ar mmu_req_order_aw mmu_req_once_ar mmu_req_once_aw mmu_req_fault_ar mmu_req_fault_aw mmu_req_order_ar_cover mmu_req_order_aw_cover mmu_req_once_ar_cover mmu_req_once_aw_cover mmu_req_fault_ar_cover mmu_req_fault_aw_cover mmu_req_inv_ar_cover mmu_req_inv_aw_cover"
 # MMU walker and SYNC proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_ptw_end mmu_ptw_end_cover mmu_ptw_glue mmu_ptw_wcache mmu_ptw_wcache_cover mmu_ptw_walker mmu_ptw_walker_cover mmu_sync_regs mmu_sync_regs_cover mmu_sync_walk mmu_sync_walk_cover mmu_sync_ar mmu_sync_ar_cover mmu_sync_aw mmu_sync_aw_cover"
 

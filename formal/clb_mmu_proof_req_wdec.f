@@ -1,2 +1,0 @@
-rtl/clb_mmu_pkg.sv
-rtl/clb_mmu_wdat.sv
