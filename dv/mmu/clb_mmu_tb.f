@@ -4,5 +4,6 @@ dv/tb/clb_axi_master.sv
 dv/mmu/clb_mmu_axi_slave.sv
 dv/mmu/clb_mmu_walk_mem.sv
 dv/mmu/clb_mmu_hs_check.sv
+dv/mmu/clb_mmu_cover.sv
 dv/tb/clb_apb_master.sv
 dv/mmu/clb_mmu_tb.sv
