@@ -89,12 +89,14 @@ module clb_mmu_tb
   `include "clb_mmu_tests_dir.svh"
   `include "clb_mmu_tests_perf.svh"
   `include "clb_mmu_tests_probe.svh"
+  `include "clb_mmu_tests_cov.svh"
 
   task automatic run_top_test(input string name, output bit found);
     run_test(name, found);
     if (!found) run_dir_test(name, found);
     if (!found) run_perf_test(name, found);
     if (!found) run_probe_test(name, found);
+    if (!found) run_cov_test(name, found);
   endtask
 
 endmodule
