@@ -258,3 +258,178 @@ Test                                        Measures      Large         Small
 ``test_fail_wait_long_behind_elder``        failing burst 63 (62 lines) 31 (30 lines)
 ``test_ack_wait_credit_on_empty``           CompAck       54            3
 =========================================== ============= ============= =============
+
+System MMU cover points
+-----------------------
+
+The MMU's cover points are in ``clb_mmu_cover`` (``dv/mmu/clb_mmu_cover.sv``), which is bound to
+``clb_mmu_top`` and so is present in both MMU testbenches. It reads the MMU's ports and, where a case
+cannot be seen at the ports, the signals between its units. Each point is a named ``cover property``
+whose name begins with ``mmu_``, and ``dv/coverage/mmu_cover_points.txt`` gives the builds in which
+it must be hit. Every point must be hit in both MMU builds.
+
+The simulator keeps no cover database, so the module also counts each point. Add ``+COVER_REPORT``
+to a run and it prints one ``COVER <name> <count>`` line per point when the run ends, for example::
+
+    tools/sim_mmu_run.sh build/test/cov.log clb_mmu_tb mmu_cov_idt_full 1 0 \
+        rtl/clb_mmu.f:dv/mmu/clb_mmu_tb.f -GDATA_W=128 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 \
+        -GNUM_AR=8 -GNUM_AW=8 -GNUM_IDT=8 +COVER_REPORT
+
+The table names, for each group of points, tests that hit every point of the group in both builds
+on their listed seeds, as counted by the simulator with ``+COVER_REPORT``. A fill is the cycle in
+which the TLB or the walk cache writes a new entry. The write error queue alone can never fill,
+because every pending local B response holds one of the NUM_IDT ID table entries until it is sent,
+NUM_IDT equals NUM_AW in both builds, and two of those responses can wait in the B output register
+and its skid entry. ``mmu_werr_full`` therefore counts those two as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - Cover points
+     - What they show
+     - Tests
+   * - ``mmu_fault_s1_trans_l0`` to ``_l3``
+     - Stage-1 translation fault at each level, including a block descriptor at level 0 and a level-3 descriptor with bit 1 clear
+     - ``mmu_faults_s1``
+   * - ``mmu_fault_s1_size_l0`` to ``_l3``
+     - Stage-1 address size fault, from a VA beyond T0SZ at level 0 and from an output address above 40 bits at each level
+     - ``mmu_faults_s1``
+   * - ``mmu_fault_s1_access_l1`` to ``_l3``
+     - Stage-1 access flag fault on a 1 GB block, a 2 MB block and a page
+     - ``mmu_faults_s1``
+   * - ``mmu_fault_s1_perm_l1`` to ``_l3``
+     - Stage-1 permission fault at each leaf level
+     - ``mmu_faults_s1``
+   * - ``mmu_fault_s1_ext_l0`` to ``_l3``
+     - SLVERR or DECERR on a stage-1 descriptor read at each level
+     - ``mmu_faults_s1``
+   * - ``mmu_fault_s2_trans_l0`` to ``_l3``
+     - Stage-2 translation fault on the final IPA at each level, including a bad SL0 at level 0
+     - ``mmu_faults_s2``
+   * - ``mmu_fault_s2_size_l0`` to ``_l3``
+     - Stage-2 address size fault, from an IPA beyond VT0SZ at level 0 and from an output address above 40 bits at each level
+     - ``mmu_faults_s2``
+   * - ``mmu_fault_s2_access_l1`` to ``_l3``
+     - Stage-2 access flag fault at each leaf level
+     - ``mmu_faults_s2``
+   * - ``mmu_fault_s2_perm_l1`` to ``_l3``
+     - Stage-2 permission fault at each leaf level
+     - ``mmu_faults_s2``
+   * - ``mmu_fault_s2_ext_l0`` to ``_l3``
+     - SLVERR or DECERR on a stage-2 descriptor read of the final IPA at each level
+     - ``mmu_faults_s2``
+   * - ``mmu_fault_s1walk_trans``, ``_size``, ``_access``, ``_perm``, ``_ext``
+     - Each stage-2 fault type on the IPA of a stage-1 table, recorded with S1WALK
+     - ``mmu_faults_s2``, ``mmu_probe_nested_ipa_size_faults``
+   * - ``mmu_fault_stream``
+     - Stream fault in the global record
+     - ``mmu_cov_local_resp_full``, ``mmu_stream_faults``
+   * - ``mmu_fault_global_size``
+     - Address size fault with ENABLE clear, in the global record
+     - ``mmu_stream_faults``, ``mmu_probe_long_bursts``
+   * - ``mmu_size_s1_4k``, ``_2m``, ``_1g``
+     - Walk ended on a stage-1 page, 2 MB block and 1 GB block
+     - ``mmu_faults_s1``, ``mmu_inv_race``
+   * - ``mmu_size_s2_4k``, ``_2m``, ``_1g``
+     - Walk ended on a stage-2 page, 2 MB block and 1 GB block
+     - ``mmu_faults_s2``, ``mmu_inv_race``
+   * - ``mmu_size_combined_4k``, ``_2m``, ``_1g``
+     - Each combined page size of a translation
+     - ``mmu_faults_s1``, ``mmu_faults_s2``
+   * - ``mmu_size_nested_4k``, ``_2m``, ``_1g``
+     - Each combined page size of a nested translation
+     - ``mmu_inv_race``, ``mmu_cov_nested_1g``
+   * - ``mmu_inv_all_tlb``, ``_ctx_tlb``, ``_va_tlb``, ``_ipa_tlb``
+     - Each command kind removes a TLB entry
+     - ``mmu_probe_hot_page_storm``, ``mmu_probe_inv_at_walk_end``
+   * - ``mmu_inv_all_wc``, ``_ctx_wc``, ``_va_wc``, ``_ipa_wc``
+     - Each command kind removes a walk cache entry
+     - ``mmu_cov_inv_fill_sweep``, ``mmu_inv_race``
+   * - ``mmu_inv_all_fill``, ``_ctx_fill``, ``_va_fill``, ``_ipa_fill``
+     - Each command kind removes a TLB or walk cache fill in the cycle it is written
+     - ``mmu_cov_inv_fill_sweep``
+   * - ``mmu_inv_all_walk``, ``_ctx_walk``, ``_va_walk``, ``_ipa_walk``
+     - Each command kind makes a walk in flight stale
+     - ``mmu_cov_inv_fill_sweep``, ``mmu_inv_race``
+   * - ``mmu_sync_pending``
+     - SYNC written while one is active sets PENDING
+     - ``mmu_second_sync_completes_under_traffic``, ``mmu_sync_pair``
+   * - ``mmu_sync_pending_ignored``
+     - SYNC written while PENDING is set
+     - ``mmu_second_sync_completes_under_traffic``, ``mmu_sync_pair``
+   * - ``mmu_sync_pending_restart``
+     - Active SYNC completes with PENDING set and a new one starts
+     - ``mmu_second_sync_completes_under_traffic``, ``mmu_sync_pair``
+   * - ``mmu_walk_join``
+     - A miss joins a demand walk of its page
+     - ``mmu_faults_s1``, ``mmu_faults_s2``
+   * - ``mmu_pf_start``
+     - Prefetch walk started
+     - ``mmu_inv_race``, ``mmu_prefetch``
+   * - ``mmu_pf_hit_later``
+     - First hit on a prefetched TLB entry
+     - ``mmu_prefetch``, ``mmu_probe_hot_page_storm``
+   * - ``mmu_pf_fault_dropped``
+     - Prefetch walk that faults, dropped without a record
+     - ``mmu_prefetch``, ``mmu_probe_hot_page_storm``
+   * - ``mmu_pf_to_demand``
+     - A demand miss joins a prefetch walk
+     - ``mmu_probe_hot_page_storm``, ``mmu_probe_long_stalls``
+   * - ``mmu_pf_queue_full``, ``mmu_pf_overflow``
+     - Prefetch queue full, and a page dropped from it
+     - ``mmu_inv_race``, ``mmu_reg_traffic``
+   * - ``mmu_secure_ctrl``
+     - Non-secure write to CTRL refused
+     - ``mmu_apb_secure``, ``mmu_ns_write_cannot_make_secure``
+   * - ``mmu_secure_ctx_reg``
+     - Non-secure write to a register of a secure context refused
+     - ``mmu_apb_secure``, ``mmu_ns_write_cannot_make_secure``
+   * - ``mmu_secure_cfg_ns_clear``
+     - Non-secure CFG write that would clear NS refused
+     - ``mmu_apb_secure``, ``mmu_ns_write_cannot_make_secure``
+   * - ``mmu_secure_stream_old``, ``_stream_new``
+     - Non-secure stream entry write refused because the entry names a secure context, or would
+     - ``mmu_apb_secure``, ``mmu_ns_write_cannot_make_secure``
+   * - ``mmu_ar_after_aw_hold``, ``_hold_fault``
+     - Translated read, and faulting read, held by AR_AFTER_AW
+     - ``mmu_probe_hot_page_storm``, ``mmu_rand_bypass``
+   * - ``mmu_w_dropped``, ``_dropped_burst``
+     - W beats of a faulting write dropped, also before WLAST
+     - ``mmu_cov_local_resp_full``, ``mmu_faults_s1``
+   * - ``mmu_ar_idt_full``, ``mmu_aw_idt_full``
+     - ID table of each channel full
+     - ``mmu_cov_idt_full``, ``mmu_cov_local_resp_full``
+   * - ``mmu_ar_queue_full``, ``mmu_aw_queue_full``
+     - Translation queue of each channel full
+     - ``mmu_reg_traffic``, ``mmu_reset_mid_traffic``
+   * - ``mmu_wdec_full``
+     - W forward or drop decisions queued for NUM_AW writes
+     - ``mmu_reg_traffic``, ``mmu_second_sync_completes_under_traffic``
+   * - ``mmu_rerr_full``
+     - Local read error queue full
+     - ``mmu_cov_local_resp_full``
+   * - ``mmu_werr_full``
+     - Local write responses held for NUM_AW writes, counting the two in the B output register and skid
+     - ``mmu_cov_local_resp_full``
+   * - ``mmu_stall_b``, ``_r``, ``_m_aw``, ``_m_w``, ``_m_ar``, ``_walk_ar``
+     - Each ready input held low while its valid is high
+     - ``mmu_inv_race``, ``mmu_reg_traffic``
+   * - ``mmu_reset_mid_traffic``
+     - Reset with bursts queued or walks in flight
+     - ``mmu_reset_mid_traffic``, ``mmu_reset_with_partners_mid_burst``
+
+The tests of ``dv/tests/cases/mmu_cov.list`` reach the points that the other lists leave unhit.
+
+======================== =======================================================================
+Test                     Stimulus
+======================== =======================================================================
+mmu_cov_nested_1g        a nested 1 GB stage-1 block over a 1 GB stage-2 block, walked once, then
+                         16 bursts across the block, which must make no further walk read
+mmu_cov_inv_fill_sweep   one command of each kind written 0 to 7 cycles after the first, second
+                         and third walk-port beat of a lone nested walk, one fresh page each time
+mmu_cov_idt_full         NUM_IDT + 1 write IDs and as many read IDs against a slave that answers
+                         after 300 cycles
+mmu_cov_local_resp_full  NUM_AW reads and NUM_AW writes of distinct IDs on an invalid stream,
+                         while upstream R and B are held back
+======================== =======================================================================
