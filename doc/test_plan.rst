@@ -432,4 +432,11 @@ mmu_cov_idt_full         NUM_IDT + 1 write IDs and as many read IDs against a sl
                          after 300 cycles
 mmu_cov_local_resp_full  NUM_AW reads and NUM_AW writes of distinct IDs on an invalid stream,
                          while upstream R and B are held back
+mmu_cov_power_up_reset   a random start state, with every ready and valid output checked in the
+                         first cycle of reset, which the harness's own check leaves out
 ======================== =======================================================================
+
+``mmu_cov_power_up_reset`` is listed as ``known-fail``. The walk port's ARVALID and RREADY are
+registers that the reset clears only at the first clock edge, so from some start states they are
+high in the first cycle of reset, although every ready and valid output must be low while
+``i_rst_n`` is low.

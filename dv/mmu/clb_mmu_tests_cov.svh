@@ -132,6 +132,37 @@
     check_record(8);
   endtask
 
+  // Ready and valid outputs seen high in the first cycle of the power-up reset, which the harness's own
+  // check leaves out
+  string power_up_high;
+
+  always @(posedge clk) begin
+    if (cycle == 0 && !rst_n) begin
+      power_up_high = "";
+      if (s_awready) power_up_high = {power_up_high, " AWREADY"};
+      if (s_wready) power_up_high = {power_up_high, " WREADY"};
+      if (s_arready) power_up_high = {power_up_high, " ARREADY"};
+      if (s_bvalid) power_up_high = {power_up_high, " BVALID"};
+      if (s_rvalid) power_up_high = {power_up_high, " RVALID"};
+      if (d_awvalid) power_up_high = {power_up_high, " m_AWVALID"};
+      if (d_wvalid) power_up_high = {power_up_high, " m_WVALID"};
+      if (d_arvalid) power_up_high = {power_up_high, " m_ARVALID"};
+      if (d_bready) power_up_high = {power_up_high, " m_BREADY"};
+      if (d_rready) power_up_high = {power_up_high, " m_RREADY"};
+      if (w_arvalid) power_up_high = {power_up_high, " walk_ARVALID"};
+      if (w_rready) power_up_high = {power_up_high, " walk_RREADY"};
+    end
+  end
+
+  // Every ready and valid output low from the first cycle of reset, from a random start state
+  task automatic test_cov_power_up_reset();
+    if (power_up_high != "")
+      tb_error($sformatf("high in the first cycle of reset:%s", power_up_high));
+    else
+      $display("[%0d] every ready and valid output low in the first cycle of reset", cycle);
+    test_smoke();
+  endtask
+
   task automatic run_cov_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -139,6 +170,7 @@
       "mmu_cov_inv_fill_sweep": test_cov_inv_fill_sweep(3, 8);
       "mmu_cov_idt_full": test_cov_idt_full();
       "mmu_cov_local_resp_full": test_cov_local_resp_full();
+      "mmu_cov_power_up_reset": test_cov_power_up_reset();
       default: found = 0;
     endcase
   endtask
