@@ -136,23 +136,25 @@
   // check leaves out
   string power_up_high;
 
-  always @(posedge clk) begin
-    if (cycle == 0 && !rst_n) begin
-      power_up_high = "";
-      if (s_awready) power_up_high = {power_up_high, " AWREADY"};
-      if (s_wready) power_up_high = {power_up_high, " WREADY"};
-      if (s_arready) power_up_high = {power_up_high, " ARREADY"};
-      if (s_bvalid) power_up_high = {power_up_high, " BVALID"};
-      if (s_rvalid) power_up_high = {power_up_high, " RVALID"};
-      if (d_awvalid) power_up_high = {power_up_high, " m_AWVALID"};
-      if (d_wvalid) power_up_high = {power_up_high, " m_WVALID"};
-      if (d_arvalid) power_up_high = {power_up_high, " m_ARVALID"};
-      if (d_bready) power_up_high = {power_up_high, " m_BREADY"};
-      if (d_rready) power_up_high = {power_up_high, " m_RREADY"};
-      if (w_arvalid) power_up_high = {power_up_high, " walk_ARVALID"};
-      if (w_rready) power_up_high = {power_up_high, " walk_RREADY"};
-    end
-  end
+  function automatic string high_outputs();
+    string high;
+    high = "";
+    if (s_awready) high = {high, " AWREADY"};
+    if (s_wready) high = {high, " WREADY"};
+    if (s_arready) high = {high, " ARREADY"};
+    if (s_bvalid) high = {high, " BVALID"};
+    if (s_rvalid) high = {high, " RVALID"};
+    if (d_awvalid) high = {high, " m_AWVALID"};
+    if (d_wvalid) high = {high, " m_WVALID"};
+    if (d_arvalid) high = {high, " m_ARVALID"};
+    if (d_bready) high = {high, " m_BREADY"};
+    if (d_rready) high = {high, " m_RREADY"};
+    if (w_arvalid) high = {high, " walk_ARVALID"};
+    if (w_rready) high = {high, " walk_RREADY"};
+    return high;
+  endfunction
+
+  always @(posedge clk) if (cycle == 0 && !rst_n) power_up_high <= high_outputs();
 
   // Every ready and valid output low from the first cycle of reset, from a random start state
   task automatic test_cov_power_up_reset();
