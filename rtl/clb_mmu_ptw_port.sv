@@ -84,7 +84,7 @@ module clb_mmu_ptw_port
     end
   end
 
-  assign o_walk_arvalid = ar_valid_r;
+  assign o_walk_arvalid = i_rst_n && ar_valid_r;
   assign o_walk_arid    = ar_id_r;
   assign o_walk_araddr  = ar_addr_r;
   assign o_walk_arprot  = {1'b0, ar_ns_r, 1'b1};
@@ -108,7 +108,7 @@ module clb_mmu_ptw_port
     end
   end
 
-  assign o_walk_rready = rready_r;
+  assign o_walk_rready = i_rst_n && rready_r;
   assign o_read_data   = r_data_r;
   assign o_read_err    = r_err_r;
 

@@ -269,7 +269,7 @@ module clb_mmu_cover
   `CLB_MMU_COVER(mmu_rerr_full, 32'(u_resp.rq_count_r) == NUM_AW)
   // Every pending local B holds one of NUM_IDT (= NUM_AW) ID table entries until it is sent, and two
   // of them can sit in the B output register and skid, so the write error queue alone never fills
-  `CLB_MMU_COVER(mmu_werr_full, (32'(u_resp.wq_count_r) + 32'(u_resp.b_out_valid_r) + 32'(u_resp.b_skid_valid_r)) == NUM_AW)
+  `CLB_MMU_COVER(mmu_werr_full, (32'(u_resp.wq_count_r) + 32'(u_resp.u_b_slice.out_valid_r) + 32'(u_resp.u_b_slice.skid_valid_r)) == NUM_AW)
 
   // Backpressure on every ready input
   `CLB_MMU_COVER(mmu_stall_b, o_bvalid && !i_bready)

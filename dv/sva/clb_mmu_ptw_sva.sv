@@ -120,7 +120,7 @@ module clb_mmu_ptw_sva
 endmodule
 
 // Drain status of one translation queue
-module clb_mmu_req_sva
+module clb_mmu_req_drain_sva
   import clb_mmu_pkg::*;
 #(
   parameter int ID_W = 8,
@@ -243,9 +243,9 @@ bind clb_mmu_ptw clb_mmu_ptw_sva #(
   .*
 );
 
-bind clb_mmu_req clb_mmu_req_sva #(
+bind clb_mmu_req clb_mmu_req_drain_sva #(
   .ID_W(ID_W)
-) u_req_sva (.*);
+) u_req_drain_sva (.*);
 
 bind clb_mmu_regs clb_mmu_sync_sva u_sync_sva (
   .i_active (active_r),

@@ -306,7 +306,7 @@ module clb_mmu_wcache_sva
 endmodule
 
 // Translation queue: nothing first presented downstream on a translation that a later command made stale
-module clb_mmu_req_sva
+module clb_mmu_req_inv_sva
   import clb_mmu_pkg::*;
   import clb_mmu_sva_pkg::*;
 #(
@@ -405,7 +405,7 @@ module clb_mmu_req_sva
 endmodule
 
 // W decision room: lost only to a push
-module clb_mmu_wdat_sva (
+module clb_mmu_wdat_room_sva (
   input logic i_clk,
   input logic i_rst_n,
   input logic i_dec_valid,
@@ -434,8 +434,8 @@ bind clb_mmu_wcache clb_mmu_wcache_sva #(
   .NUM_WC(NUM_WC)
 ) u_wcache_sva (.*);
 
-bind clb_mmu_req clb_mmu_req_sva #(
+bind clb_mmu_req clb_mmu_req_inv_sva #(
   .NUM_Q(NUM_Q)
-) u_req_sva (.*);
+) u_req_inv_sva (.*);
 
-bind clb_mmu_wdat clb_mmu_wdat_sva u_wdat_sva (.*);
+bind clb_mmu_wdat clb_mmu_wdat_room_sva u_wdat_room_sva (.*);
