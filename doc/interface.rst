@@ -397,8 +397,21 @@ Write flow
    bounds of the link and the write tracker, and it includes the RXRSP and TXRSP register stages and
    the turns of the other three trackers' CompAcks. With more write trackers more CompAcks can be
    due together, and each one sent first adds its own cycles and the wait for the home's credit, so
-   no fixed bound at the ports is given for the full-size builds. There the 4-cycle rule above
-   applies.
+   no bound in cycles at the ports is given for the full-size builds. There the 4-cycle rule above
+   applies, and the order rule below bounds the wait in CompAcks.
+
+   CompAcks that are due together are sent in round-robin order of their write trackers. At the
+   ports a CompAck belongs to the tracker named by the low seven bits of the transaction ID of the
+   WriteGrant that gave its dbid, and its write is the one that WriteGrant answered. A passing write
+   whose last older write of its chain was acknowledged (or which has no older write) is due from
+   the later of the cycle after its Comp is on RXRSP and the cycle in which the CompAck of that
+   older write is on TXRSP. Take the CompAcks on TXRSP after the due cycle, up to and including the
+   waiting write's own. Counted from the first of them, each one's tracker index lies further round
+   than the one before, in rising order with wrap-around from NUM_WR - 1 to 0, and the last one is
+   less than a full turn from the first. No other tracker therefore has two CompAcks sent while one
+   waits, and at most NUM_WR - 1 other CompAcks (63 in the large build, 31 in the small) are sent
+   before it, whatever the TXRSP credits and failing lines do. Behind a failing older write the
+   wait starts when that write completes, which the ports do not show, so no count is given there.
 
 Retry and credit grants
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -31,6 +31,10 @@
   longint        fw_ack_at[bit [33:0]];
   longint        fw_comp_at[bit [33:0]];
   int            fw_chain_last[bit [7:0]];
+  int            fw_dbid_tracker[256];
+  longint        fw_ack_list_at[$];
+  int            fw_ack_list_tracker[$];
+  int            fw_ack_list_pos[bit [33:0]];
 
   // Record W ends, B responses and CompAcks at the ports
   always @(posedge clk) begin
@@ -47,10 +51,18 @@
       end
       if (txreq_valid && op_is_write(txreq.op)) fw_txn_line[txreq.txn_id] = txreq.line;
       for (int l = 0; l < RSP_LANES; l++) begin
-        if (rxrsp_valid[l] && rxrsp[l].kind == RSP_WRITE_GRANT) fw_dbid_line[rxrsp[l].dbid] = fw_txn_line[rxrsp[l].txn_id];
+        if (rxrsp_valid[l] && rxrsp[l].kind == RSP_WRITE_GRANT) begin
+          fw_dbid_line[rxrsp[l].dbid] = fw_txn_line[rxrsp[l].txn_id];
+          fw_dbid_tracker[rxrsp[l].dbid] = int'(rxrsp[l].txn_id[TXN_IDX_W-1:0]);
+        end
         if (rxrsp_valid[l] && rxrsp[l].kind == RSP_COMP) fw_comp_at[fw_txn_line[rxrsp[l].txn_id]] = cycle;
       end
-      if (txrsp_valid) fw_ack_at[fw_dbid_line[txrsp.dbid]] = cycle;
+      if (txrsp_valid) begin
+        fw_ack_at[fw_dbid_line[txrsp.dbid]] = cycle;
+        fw_ack_list_pos[fw_dbid_line[txrsp.dbid]] = fw_ack_list_at.size();
+        fw_ack_list_at.push_back(cycle);
+        fw_ack_list_tracker.push_back(fw_dbid_tracker[txrsp.dbid]);
+      end
     end
   end
 
@@ -90,6 +102,27 @@
     return fw_ack_at.exists(line) ? fw_ack_at[line] : -1;
   endfunction
 
+  // Check the round-robin order of the CompAcks on TXRSP after a line's due cycle, up to its own, and
+  // return how many other CompAcks were sent, or -1 when the order is broken
+  function automatic int fw_ack_order(bit [33:0] line, longint due, output string trail);
+    int pos;
+    int first;
+    int last_step;
+    pos = fw_ack_list_pos[line];
+    first = pos;
+    while (first > 0 && fw_ack_list_at[first - 1] > due) first--;
+    trail = "";
+    last_step = 0;
+    for (int k = first; k <= pos; k++) begin
+      int step;
+      step = (fw_ack_list_tracker[k] - fw_ack_list_tracker[first] + NUM_WR) % NUM_WR;
+      trail = {trail, $sformatf(" %0d@%0d", fw_ack_list_tracker[k], fw_ack_list_at[k])};
+      if (k > first && step <= last_step) return -1;
+      last_step = step;
+    end
+    return pos - first;
+  endfunction
+
   // Set up the home, the regions and the mode. Region 0 refuses master 5, and region 1 holds tag 1, so
   // writes with tag 3 fail there.
   task automatic fw_setup(bit strong_mode, int credit_delay);
@@ -112,7 +145,7 @@
   // failing bursts, and IDs 42 and 43 follow each failing burst with a passing write. IDs 40 and 42 send
   // single lines, IDs 41 and 43 two to four lines, or 16 lines up to a 256-beat burst when long_fail is set.
   task automatic fail_wait_run(bit strong_mode, int comp_batch, int run_cycles, bit with_fail, bit check_ack,
-                               bit long_fail);
+                               bit long_fail, int late_credit = -1);
     int bg_line;
     int bg_count;
     int fail_count;
@@ -123,8 +156,9 @@
 
     // Return the TXRSP credit a cycle late in the small build, where four data flits a line limit writes to
     // one line in four cycles, so that CompAcks still wait back to back. The CompAck bound is checked with
-    // no delay.
-    if (!$value$plusargs("FW_CREDIT_DELAY=%d", credit_delay)) credit_delay = (BEATS_PER_LINE > 2 && with_fail) ? 1 : 0;
+    // no delay, and the round-robin order test gives its own delay.
+    if (!$value$plusargs("FW_CREDIT_DELAY=%d", credit_delay))
+      credit_delay = (late_credit >= 0) ? late_credit : ((BEATS_PER_LINE > 2 && with_fail) ? 1 : 0);
     fw_setup(strong_mode, credit_delay);
     if (comp_batch > 0) u_home.set_comp_batch(comp_batch, 200);
     start = cycle;
@@ -201,6 +235,9 @@
     int ack_lines;
     int ack_skipped;
     int ack_over;
+    int order_max;
+    int order_lines;
+    int order_bad;
 
     // Measure the wait of every failing burst
     max_wait = -1;
@@ -274,6 +311,9 @@
     ack_lines = 0;
     ack_skipped = 0;
     ack_over = 0;
+    order_max = -1;
+    order_lines = 0;
+    order_bad = 0;
     foreach (fw_kind[h]) begin
       if (fw_kind[h] == FW_KIND_FAIL) continue;
       for (bit [33:0] line = fw_first_line[h]; line <= fw_last_line[h]; line++) begin
@@ -308,9 +348,32 @@
         ack_lines++;
         ack_sum += wait_cycles;
         if (wait_cycles > ack_max) ack_max = wait_cycles;
+
+        // Check the CompAcks sent while the line was due, counted from the cycle after its Comp reached the
+        // bridge's RXRSP register
+        begin
+          longint due;
+          int others;
+          string trail;
+          due = (elder_ack > fw_comp_at[line] + 1) ? elder_ack : fw_comp_at[line] + 1;
+          others = fw_ack_order(line, due, trail);
+          order_lines++;
+          if (others < 0 || others > NUM_WR - 1) begin
+            order_bad++;
+            if (order_bad <= 10)
+              tb_error($sformatf("fail wait: CompAcks after line %09h id %02h was due at %0d are out of round-robin order (tracker@cycle):%s",
+                                 line, fw_id[h], due, trail));
+          end else if (others > order_max) begin
+            order_max = others;
+          end
+        end
       end
     end
     if (ack_over > 10) tb_error($sformatf("fail wait: %0d more CompAcks over the bound", ack_over - 10));
+    if (order_bad > 10) tb_error($sformatf("fail wait: %0d more CompAck waits out of round-robin order", order_bad - 10));
+    if (order_lines > 0)
+      $display("[%0d] fail wait: %0d CompAck waits in round-robin order checked, at most %0d other CompAcks sent during one, bound %0d, %0d out of order",
+               cycle, order_lines, order_max, NUM_WR - 1, order_bad);
     if (ack_lines == 0) tb_error("fail wait: no CompAck was measured");
     else
       $display("[%0d] fail wait: %0d passing lines, CompAck wait max %0d, mean %0.1f cycles, bound %0d %s, %0d lines behind a failing elder not measured",
@@ -358,6 +421,7 @@
       "test_fail_wait_long_burst":               fail_wait_run(1'b0, 0, 4000, 1'b1, 1'b0, 1'b1);
       "test_fail_wait_long_burst_strong":        fail_wait_run(1'b1, 0, 4000, 1'b1, 1'b0, 1'b1);
       "test_ack_wait_credit_on_empty":           fail_wait_run(1'b0, 0, 4000, 1'b0, 1'b1, 1'b0);
+      "test_ack_order_credit_on_empty":          fail_wait_run(1'b0, 0, 4000, 1'b0, 1'b0, 1'b0, (BEATS_PER_LINE > 2) ? 2 : 0);
       "test_fail_wait_long_behind_elder":        fail_wait_long_behind_elder(1'b1);
       default:                                   found = 1'b0;
     endcase
