@@ -240,7 +240,7 @@ Code review
 -----------
 
 A review of the RTL and the testbench, after the block first ran end to end, found these faults. C6
-and C7 were found later, by reasoning and by tests of failing writes beside a stream of CompAcks.
+to C8 were found later, by reasoning and by tests of failing writes beside a stream of CompAcks.
 
 .. list-table::
    :header-rows: 1
@@ -302,6 +302,15 @@ and C7 were found later, by reasoning and by tests of failing writes beside a st
      - The rule leaves that cycle out, as the SVA checker now does, and the 14-cycle bound is stated
        for four write trackers only.
      - ``test_ack_wait_credit_on_empty``
+   * - C8
+     - The same home, full-size builds. The specification gave no CompAck bound at the ports there
+       beyond the 4-cycle rule, which leaves out every cycle in which another CompAck is sent, so a
+       pick that served some trackers again and again would have met it while one CompAck waited
+       without limit.
+     - minor
+     - The specification states the round-robin order in which due CompAcks are sent, which the
+       acknowledge pick already kept, so at most NUM_WR - 1 other CompAcks go first.
+     - ``test_ack_order_credit_on_empty`` and the other failing-write wait tests, both builds
 
 Review of the system MMU plan
 -----------------------------
