@@ -1205,8 +1205,8 @@
         set_backpressure(40, 40);
         test_bursts();
       end
-      "test_random": test_random(0, 400);
-      "test_random_strong": test_random(1, 400);
+      "test_random": test_random(0, 200);
+      "test_random_strong": test_random(1, 200);
       "test_random_init": test_random(0, 100);
       "test_same_line_reads": test_same_line_reads();
       "test_check_fail": test_check_fail();

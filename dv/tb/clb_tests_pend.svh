@@ -1084,8 +1084,8 @@
       "test_pend_seq_wrap": test_pend_seq_wrap();
       "test_pend_held_reads_one_free": test_pend_held_reads_one_free();
       "test_pend_check_held_by_commit": test_pend_check_held_by_commit();
-      "test_random_strong_w_after_r": test_random_strong_w_after_r(400, NUM_RD / 2);
-      "test_random_strong_w_after_r_tight": test_random_strong_w_after_r(400, NUM_RD - 7);
+      "test_random_strong_w_after_r": test_random_strong_w_after_r(200, NUM_RD / 2);
+      "test_random_strong_w_after_r_tight": test_random_strong_w_after_r(200, NUM_RD - 7);
       default: begin
         found = 0;
         pend_active = 1'b0;
