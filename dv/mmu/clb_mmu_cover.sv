@@ -300,8 +300,11 @@ module clb_mmu_cover
 
 endmodule
 
+// Bind to the RTL only, because a gate-level netlist has no units to reach into
+`ifndef CLB_NETLIST
 bind clb_mmu_top clb_mmu_cover #(
   .NUM_WALK(NUM_WALK),
   .NUM_AW  (NUM_AW),
   .NUM_CTX (NUM_CTX)
 ) u_cover (.*);
+`endif

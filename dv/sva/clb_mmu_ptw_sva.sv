@@ -234,6 +234,8 @@ module clb_mmu_sync_sva
 
 endmodule
 
+// Bind to the RTL only, because a gate-level netlist has no units to reach into
+`ifndef CLB_NETLIST
 bind clb_mmu_ptw clb_mmu_ptw_sva #(
   .NUM_WALK(NUM_WALK)
 ) u_ptw_sva (
@@ -252,3 +254,4 @@ bind clb_mmu_regs clb_mmu_sync_sva u_sync_sva (
   .i_pending(pending_r),
   .*
 );
+`endif

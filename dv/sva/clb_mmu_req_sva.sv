@@ -316,6 +316,8 @@ module clb_mmu_req_sva
 
 endmodule
 
+// Bind to the RTL only, because a gate-level netlist has no units to reach into
+`ifndef CLB_NETLIST
 bind clb_mmu_req clb_mmu_req_sva #(
   .ID_W    (ID_W),
   .NUM_Q   (NUM_Q),
@@ -331,3 +333,4 @@ bind clb_mmu_req clb_mmu_req_sva #(
   .idt_id     (u_idt.id_r),
   .idt_cnt    (u_idt.cnt_r)
 );
+`endif

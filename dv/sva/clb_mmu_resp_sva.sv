@@ -368,6 +368,8 @@ module clb_mmu_wdat_sva #(
 
 endmodule
 
+// Bind to the RTL only, because a gate-level netlist has no units to reach into
+`ifndef CLB_NETLIST
 bind clb_mmu_resp clb_mmu_resp_sva #(
   .DATA_W (DATA_W),
   .ID_W   (ID_W),
@@ -378,3 +380,4 @@ bind clb_mmu_wdat clb_mmu_wdat_sva #(
   .DATA_W (DATA_W),
   .NUM_DEC(NUM_DEC)
 ) u_wdat_sva (.*);
+`endif

@@ -418,6 +418,8 @@ module clb_mmu_wdat_room_sva (
 
 endmodule
 
+// Bind to the RTL only, because a gate-level netlist has no units to reach into
+`ifndef CLB_NETLIST
 bind clb_mmu_tlb clb_mmu_tlb_sva #(
   .NUM_TLB  (NUM_TLB),
   .NUM_PORTS(NUM_PORTS)
@@ -439,3 +441,4 @@ bind clb_mmu_req clb_mmu_req_inv_sva #(
 ) u_req_inv_sva (.*);
 
 bind clb_mmu_wdat clb_mmu_wdat_room_sva u_wdat_room_sva (.*);
+`endif
