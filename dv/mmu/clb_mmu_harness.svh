@@ -345,8 +345,9 @@
   // APB without wait states
   always @(posedge clk) if (rst_n && psel && penable && !pready) tb_error("PREADY low in an APB access phase");
 
-  // Outputs low during reset, from its second cycle on
-  logic rst_seen;
+  // Outputs low during reset, from its second cycle on. The flag starts clear, because Verilator's
+  // random initial state reaches the testbench too.
+  logic rst_seen = 1'b0;
 
   always @(posedge clk) begin
     rst_seen <= !rst_n;

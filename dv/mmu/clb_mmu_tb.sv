@@ -89,12 +89,26 @@ module clb_mmu_tb
   `include "clb_mmu_tests_dir.svh"
   `include "clb_mmu_tests_perf.svh"
   `include "clb_mmu_tests_probe.svh"
+  `include "clb_mmu_tests_lines.svh"
+
+  // Run each group of tests in a process of its own in Verilator. It inlines every task call, and
+  // one process that held every test became a C++ function that took 15 minutes to compile. The
+  // simulator calls the groups directly, because a new process would change the random traffic
+  // of every seed.
+`ifdef VERILATOR
+`define CLB_MMU_GROUP(CALL) fork CALL; join
+`else
+`define CLB_MMU_GROUP(CALL) CALL;
+`endif
 
   task automatic run_top_test(input string name, output bit found);
-    run_test(name, found);
-    if (!found) run_dir_test(name, found);
-    if (!found) run_perf_test(name, found);
-    if (!found) run_probe_test(name, found);
+    `CLB_MMU_GROUP(run_test(name, found))
+    if (!found) `CLB_MMU_GROUP(run_dir_test(name, found))
+    if (!found) `CLB_MMU_GROUP(run_perf_test(name, found))
+    if (!found) `CLB_MMU_GROUP(run_probe_test(name, found))
+    if (!found) `CLB_MMU_GROUP(run_lines_test(name, found))
   endtask
+
+`undef CLB_MMU_GROUP
 
 endmodule
