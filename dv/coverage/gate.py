@@ -2,14 +2,38 @@
 """Coverage gate on the output of verilator_coverage."""
 
 import argparse
+import os
 import sys
 
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
 
-def read_info(path, rtl_dir):
-    """Sum the line and branch records of the RTL files in an lcov file."""
+def read_file_list(path):
+    """Return the source files named in a Verilog file list."""
+    names = []
+    with open(path) as listing:
+        for raw in listing:
+            line = raw.split("//", 1)[0].split("#", 1)[0].strip()
+            if not line or line.startswith("+") or line.startswith("-"):
+                continue
+            names.append(os.path.normpath(line))
+    if not names:
+        raise ValueError(f"{path}: names no source files")
+    return names
+
+
+def listed_name(name, listed):
+    """Return the file of the list that a record's path names, or None."""
+    name = os.path.normpath(name)
+    for item in listed:
+        if name == item or name.endswith("/" + item):
+            return item
+    return None
+
+
+def read_info(path, listed):
+    """Sum the line and branch records of the listed RTL files in an lcov file."""
     files = {}
     current = None
     with open(path) as info:
@@ -18,9 +42,9 @@ def read_info(path, rtl_dir):
             if not line or line.startswith("TN:") or line in ("end_of_record",):
                 continue
             if line.startswith("SF:"):
-                name = line[3:]
+                name = listed_name(line[3:], listed)
                 current = None
-                if name.startswith(rtl_dir + "/") or ("/" + rtl_dir + "/") in name:
+                if name is not None:
                     current = files.setdefault(name, [0, 0, 0, 0])
                 continue
             key, _, value = line.partition(":")
@@ -77,39 +101,45 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--rtl", default="rtl")
+    parser.add_argument("--scope", default="bridge")
+    parser.add_argument("--files", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--info", action="append", default=[])
     parser.add_argument("--data", action="append", default=[])
     args = parser.parse_args()
     ok = True
+    listed = read_file_list(args.files)
+    scope = args.scope
 
     # Line and branch figures per build
     for item in args.info:
         build, _, path = item.partition("=")
-        files = read_info(path, args.rtl)
+        files = read_info(path, listed)
         if not files:
-            print(f"coverage {build}: no RTL records in {path}")
+            print(f"coverage {scope} {build}: no records of the files of {args.files} in {path}")
             ok = False
             continue
-        print(f"coverage {build}: file lines hit/total branches hit/total")
+        print(f"coverage {scope} {build}: file lines hit/total branches hit/total")
         totals = [0, 0, 0, 0]
         for name in sorted(files):
             lines, lines_hit, branches, branches_hit = files[name]
-            print(f"  {name:28s} {lines_hit:5d}/{lines:<5d} {percent(lines_hit, lines):6.1f}%"
+            print(f"  {name:32s} {lines_hit:5d}/{lines:<5d} {percent(lines_hit, lines):6.1f}%"
                   f" {branches_hit:5d}/{branches:<5d} {percent(branches_hit, branches):6.1f}%")
             totals = [a + b for a, b in zip(totals, files[name])]
         line_pct = percent(totals[1], totals[0])
         branch_pct = percent(totals[3], totals[2])
         line_ok = totals[0] > 0 and line_pct >= LINE_GOAL
         branch_ok = totals[2] > 0 and branch_pct >= BRANCH_GOAL
-        print(f"coverage {build}: lines {totals[1]}/{totals[0]} {line_pct:.1f}% "
+        print(f"coverage {scope} {build}: lines {totals[1]}/{totals[0]} {line_pct:.1f}% "
               f"(goal {LINE_GOAL:.0f}%) {'PASS' if line_ok else 'FAIL'}")
-        print(f"coverage {build}: branches {totals[3]}/{totals[2]} {branch_pct:.1f}% "
+        print(f"coverage {scope} {build}: branches {totals[3]}/{totals[2]} {branch_pct:.1f}% "
               f"(goal {BRANCH_GOAL:.0f}%) {'PASS' if branch_ok else 'FAIL'}")
         ok = ok and line_ok and branch_ok
 
     # Cover points of the test plan
+    if not os.path.isfile(args.points):
+        print(f"cover points {scope}: {args.points} is missing FAIL")
+        return 1
     counts = {}
     for item in args.data:
         build, _, path = item.partition("=")
@@ -133,7 +163,10 @@ def main():
     for name in sorted(found - set(wanted)):
         print(f"cover point {name}: in the database but not in {args.points}")
         ok = False
-    print("cover points: name need " + " ".join(builds))
+    if not wanted:
+        print(f"cover points {scope}: {args.points} lists no cover points FAIL")
+        ok = False
+    print(f"cover points {scope}: name need " + " ".join(builds))
     missed = 0
     for name, need in wanted.items():
         if name not in found:
@@ -154,7 +187,7 @@ def main():
         if not good:
             missed += 1
             ok = False
-    print(f"cover points: {len(wanted) - missed} of {len(wanted)} hit as needed")
+    print(f"cover points {scope}: {len(wanted) - missed} of {len(wanted)} hit as needed")
     return 0 if ok else 1
 
 
