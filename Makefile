@@ -37,10 +37,14 @@ lint:
 	@echo "lint: slang, MMU small build"
 	$(MMU_SLANG_LINT) $(MMU_SMALL)
 
-# Run the unit and top-level tests
+# Run the unit and top-level tests. Called together with coverage, the runs that coverage
+# measures in Verilator are left to it.
+LEAVE_TO_COVERAGE := $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
+
 test: test-unit
 	@mkdir -p $(BUILD_DIR)/test
-	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) SIM_MMU_RUN=$(SIM_MMU_RUN) dv/run_regress.sh
+	OUT_DIR=$(BUILD_DIR)/test SIM_RUN=$(SIM_RUN) SIM_MMU_RUN=$(SIM_MMU_RUN) \
+	  LEAVE_TO_COVERAGE=$(LEAVE_TO_COVERAGE) dv/run_regress.sh
 
 # Run the write tracker's and the walker's own testbenches in both builds
 test-unit:
@@ -75,7 +79,8 @@ mutants:
 	dv/mutants/run.sh $(BUILD_DIR)/mutants
 	MUT_TABLE=dv/mutants/mmu_mutants.tsv MUT_WAIVERS=dv/mutants/mmu_waivers.tsv dv/mutants/run.sh $(BUILD_DIR)/mutants_mmu
 
-# Measure line, branch and cover point coverage of both builds in Verilator
+# Measure line, branch and cover point coverage of both builds of both tops in Verilator, and
+# judge the runs against their lists
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
 	dv/coverage/run.sh $(BUILD_DIR)/coverage

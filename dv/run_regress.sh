@@ -19,6 +19,24 @@ if [ -z "$runs" ]; then
   exit 1
 fi
 
+# Leave out the runs that make coverage runs in Verilator, when both are called together. Coverage
+# judges them against their lists as this script does.
+if [ "${LEAVE_TO_COVERAGE:-0}" = "1" ]; then
+  if ! handed=$(dv/coverage/run.sh --list); then
+    echo "cannot read the runs of make coverage"
+    exit 1
+  fi
+  listed=$(printf '%s\n' "$runs" | wc -l)
+  runs=$(printf '%s\n' "$runs" | awk 'NR == FNR {left[$1 " " $2 " " $3] = 1; next} !(($1 " " $2 " " $3) in left)' \
+    <(printf '%s\n' "$handed") -)
+  kept=$(printf '%s\n' "$runs" | sed '/^$/d' | wc -l)
+  echo "left $((listed - kept)) of $listed listed runs to make coverage, which runs them in Verilator and judges them"
+  if [ "$kept" -eq 0 ]; then
+    echo "tests run: 0, passed: 0"
+    exit 0
+  fi
+fi
+
 # Name every file of both tops once for the chain tests, which put the MMU above the bridge
 awk '!seen[$0]++' rtl/clb.f rtl/clb_mmu.f >"$out/chain_rtl.f"
 
