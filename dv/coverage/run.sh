@@ -55,8 +55,9 @@ if [ "${COVERAGE_ALL:-0}" != "1" ]; then
     echo "coverage: $(printf '%s\n' "$runs" | wc -l) of $listed listed runs (first seed of each test and build, no perf_ or mmu_perf_ tests)"
 fi
 
-# Sort each run into measured (RUN), named in skip.txt (SKIP) or of a build not selected (NOTRUN)
-sorted=$(printf '%s\n' "$runs" | awk -v builds=" $builds " '
+# Sort each run into measured (RUN), named in skip.txt (SKIP), or of a build or test not selected
+# (NOTRUN). TESTS, a regular expression on test names, selects tests while working on coverage.
+sorted=$(printf '%s\n' "$runs" | awk -v builds=" $builds " -v tests="${TESTS:-}" '
   BEGIN {
     while ((getline line < "dv/coverage/skip.txt") > 0) {
       sub(/#.*/, "", line)
@@ -67,7 +68,7 @@ sorted=$(printf '%s\n' "$runs" | awk -v builds=" $builds " '
     base = $2
     sub(/\+.*/, "", base)
     if ($1 in skip) kind = "SKIP"
-    else if (index(builds, " " base " ") == 0) kind = "NOTRUN"
+    else if (index(builds, " " base " ") == 0 || (tests != "" && $1 !~ tests)) kind = "NOTRUN"
     else kind = "RUN"
     print kind, $0
   }')
@@ -210,7 +211,7 @@ while read -r kind test build seed expect reason; do
   fi
 done <<<"$sorted"
 if [ $notrun -gt 0 ]; then
-  echo "NOT RUN $notrun runs, because their builds are not in BUILDS"
+  echo "NOT RUN $notrun runs, because their builds are not in BUILDS or their tests not in TESTS"
 fi
 total=$(echo "$results" | grep -c '^RESULT')
 passed=$(echo "$results" | grep -c ' PASS [0-9]*s$')
