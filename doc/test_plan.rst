@@ -6,32 +6,45 @@ a home node model with variable latency, retries, credit grants, line holding an
 transaction-level reference model that predicts every AXI response and the final memory image.
 Every test is listed with its build and seed in ``dv/tests/cases/`` and passes in both builds.
 
-The same tests run twice. ``make test`` runs them in the simulator. ``make coverage`` builds the
-same testbench with Verilator, runs each listed test once per build on its first listed seed,
-merges the line and branch coverage of the RTL per build and checks the cover points below. It
-leaves out the further seeds and the ``perf_`` tests, which repeat the random tests' traffic at
-length, so that CI fits on two cores. ``COVERAGE_ALL=1`` runs every listed entry. To run only some
-lists in the simulator, name them in ``TEST_LISTS`` (for example
-``TEST_LISTS="dv/tests/cases/mmu_*.list" make test``).
+``make test`` runs every listed test in the simulator. ``make coverage`` builds the bridge's
+testbench and the MMU's testbench (``dv/mmu``) with Verilator, runs each listed test once per build
+on its first listed seed, merges the line and branch coverage of the RTL per build and checks the
+cover points. It leaves out the further seeds and the ``perf_`` and ``mmu_perf_`` tests, which
+repeat the random tests' traffic at length, so that CI fits on two cores. ``COVERAGE_ALL=1`` runs
+every listed entry. When one make call names both targets, as CI does, each of those runs is made
+once, in Verilator (see Running coverage). To run only some lists in the simulator, name them in
+``TEST_LISTS`` (for example ``TEST_LISTS="dv/tests/cases/mmu_*.list" make test``).
 
 Coverage goals
 --------------
 
-=================== ========= ============================================================
+=================== ========= ==================================================================
 Measure             Goal      Scope
-=================== ========= ============================================================
-Line coverage       90%       every file of ``rtl/clb.f``, per build, the runs of that build merged
-Branch coverage     90%       every file of ``rtl/clb.f``, per build, the runs of that build merged
-Cover points        every one hit in the builds named in the table below
-=================== ========= ============================================================
+=================== ========= ==================================================================
+Line coverage       90%       the files of ``rtl/clb.f``, per bridge build, the runs of that build
+                              merged
+Branch coverage     90%       as for lines
+Line coverage       90%       the files of ``rtl/clb_mmu.f``, per MMU build, the runs of that
+                              build merged
+Branch coverage     90%       as for lines
+Cover points        every one hit in the builds that ``dv/coverage/cover_points.txt`` (bridge) and
+                              ``dv/coverage/mmu_cover_points.txt`` (MMU) name for each
+=================== ========= ==================================================================
 
-The figures are those that ``verilator_coverage`` writes to its lcov file for the ``rtl/`` files
-(``DA`` records for lines, ``BRDA`` records for branches). The testbench is not counted. Code that
-no listed test can reach may be switched off in ``dv/coverage/clb_cov.vlt`` with its reason on the
-lines above, and is then listed under Results. No code is switched off.
+Each top is judged on its own files, so the bridge's figure and the MMU's figure are separate. The
+figures are those that ``verilator_coverage`` writes to its lcov file for those files (``DA``
+records for lines, ``BRDA`` records for branches). The testbench is not counted. Code that no listed
+test can reach may be switched off in the top's Verilator control file (``dv/coverage/clb_cov.vlt``
+for the bridge, ``dv/coverage/clb_mmu_cov.vlt`` for the MMU) with its reason on the lines above, and
+is then listed under Results.
 
-Tests that need a feature Verilator lacks are named, with the reason, in
-``dv/coverage/skip.txt``. They still run under ``make test``.
+In a list of MMU cover points, ``large`` and ``small`` name the MMU builds. The MMU gate fails when
+its list is missing, lists no point, or names a point that is not hit in the builds it asks for.
+
+Tests that need a feature Verilator lacks, or a top that has no coverage build, are named with the
+reason in ``dv/coverage/skip.txt``. They still run under ``make test``, also when it is called
+together with ``make coverage``. The chain test (``mmu_chain``) is one of them: its top compiles the
+bridge below the MMU, so its coverage build would cost as much as a further bridge build.
 
 Cover points
 ------------
@@ -137,14 +150,17 @@ cycle.
 Results
 -------
 
-Measured by ``make coverage`` on both builds, 72 runs per build (the first listed seed of each
-test, without the ``perf_`` tests), merged per build.
+Bridge
+~~~~~~
+
+Measured by ``make coverage`` on both builds, 78 runs of the large build and 79 of the small one (the
+first listed seed of each test, without the ``perf_`` tests), merged per build.
 
 ============== ===================== ===================== ============
 Build          Lines                 Branches              Cover points
 ============== ===================== ===================== ============
-Large          1444 of 1447 (99.8%)  931 of 953 (97.7%)    41 of 41
-Small          1444 of 1447 (99.8%)  931 of 953 (97.7%)    41 of 41
+Large          1462 of 1465 (99.8%)  939 of 961 (97.7%)    41 of 41
+Small          1462 of 1465 (99.8%)  939 of 961 (97.7%)    41 of 41
 ============== ===================== ===================== ============
 
 These points are not hit in either build:
@@ -156,20 +172,106 @@ These points are not hit in either build:
   the function body runs more often than its else branch, but Verilator does not count an ``if``
   whose branch returns from the function early.
 
+MMU
+~~~
+
+Measured by ``make coverage`` with ``BUILDS="mmu_large mmu_small" JOBS=2``, 77 runs per build (the
+first listed seed of each MMU test, without the ``mmu_perf_`` tests and the chain test), merged per
+build. The cover points of ``dv/coverage/mmu_cover_points.txt`` are reported with them.
+
+============== ===================== =====================
+Build          Lines                 Branches
+============== ===================== =====================
+MMU large      1785 of 1807 (98.8%)  1532 of 1552 (98.7%)
+MMU small      1783 of 1807 (98.7%)  1518 of 1540 (98.6%)
+============== ===================== =====================
+
+The files with the lowest figures are ``clb_mmu_ptw_step`` (88.5% of lines), ``clb_mmu_wcache``
+(93.3% of lines), ``clb_mmu_tlb`` (94.2% of lines) and ``clb_mmu_req_issue`` (95.7% of branches),
+in both builds. Every point that
+is still missed falls in one of these groups:
+
+- Code for the other channel. ``clb_mmu_req`` and its units are placed once for AR and once for AW
+  (``IS_WRITE``), and Verilator counts each instance on its own. The AR instance never takes the
+  write-only branches of ``clb_mmu_req`` (AW counters), ``clb_mmu_req_entry`` (write issue states)
+  and ``clb_mmu_req_issue`` (write order, error hold, commit and cancel), and the AW instance never
+  takes the read order branch of ``clb_mmu_req_issue``. The control file can switch a line off only
+  in every instance, so these are left counted as missed.
+- Functions whose case items or ``if`` branches return: ``level_size``, ``s1_index`` and
+  ``s2_index`` in ``clb_mmu_ptw_step``, ``inv_hit`` in ``clb_mmu_tlb``, the prefix mask and
+  invalidation match in ``clb_mmu_wcache``, and the pointer wraps in ``clb_mmu_resp`` and
+  ``clb_mmu_wdat``. As in the bridge's ``clb_fifo``, Verilator counts no line of a case item or
+  branch that returns from its function, although these functions are evaluated in every cycle.
+- Small build only: the count of ``clb_mmu_req_idt`` that a response and a cancelled write lower
+  in the same cycle. The large build reaches it (``mmu_probe_ttbr_switch_in_use``), and no test was
+  written that times it in the small build.
+
+The following are switched off in ``dv/coverage/clb_mmu_cov.vlt``, each with its reason there:
+
+- the flags of the assertions ``dep_ok_a`` (``clb_mmu_req``), ``no_overlap_a`` (``clb_mmu_tlb``),
+  ``no_duplicate_a`` (``clb_mmu_wcache``) and ``ids_unique_a`` (``clb_mmu_req_idt``), whose
+  flagged branch runs only when the assertion fails or during a reset from a random state,
+- the branch of ``clb_mmu_regs`` for a context number at or above NUM_CTX, which both MMU builds
+  (NUM_CTX = 8, a 3-bit field) never take.
+
+The tests of ``dv/tests/cases/mmu_lines.list`` (``dv/mmu/clb_mmu_tests_lines.svh``) reach a walk
+that starts after its context was switched to bypass, and a prefetch walk made stale while it reads a
+table. The reference model and the scoreboard check them like every other test.
+
 Running coverage
 ----------------
 
-``make coverage`` calls ``dv/coverage/run.sh``. It builds the testbench for each build with
-Verilator (``--coverage-line --coverage-user``, assertions on, X values randomized when asked),
-runs the listed tests in parallel, merges each build with ``verilator_coverage`` and judges the
-result with ``dv/coverage/gate.py``. The Verilator control file ``dv/coverage/clb_cov.vlt`` switches
-coverage off for the testbench files. Every test log and coverage database is kept under
-``build/coverage/``. Set ``JOBS`` to limit the parallel runs. Entries of a list whose build ends in
-``+randinit`` run with ``+verilator+rand+reset+2``.
+``make coverage`` calls ``dv/coverage/run.sh``. It builds the bridge's testbench (top ``clb_tb``)
+in the builds ``large`` and ``small`` and the MMU's testbench (top ``clb_mmu_tb``) in the builds
+``mmu_large`` and ``mmu_small``, with the parameters of the Makefile, in Verilator
+(``--coverage-line --coverage-user``, assertions on, X values randomized when asked). It then runs
+the listed tests in parallel, merges each build with ``verilator_coverage`` and judges the result
+with ``dv/coverage/gate.py``, once for the bridge and once for the MMU. The control files
+``dv/coverage/clb_cov.vlt`` and ``dv/coverage/clb_mmu_cov.vlt`` switch coverage off for the
+testbench files. Every build log, test log and coverage database is kept under
+``build/coverage/<build>/``, and the script prints the CPU time of each build and of the runs of
+each build. Entries of a list whose build ends in ``+randinit`` run with ``+verilator+rand+reset+2``.
+
+A run passes exactly as in ``make test``: the model exits with 0, and its log has the test's PASS
+line and no FAIL line. Each run is judged against its list. A ``known-fail`` entry is reported and
+does not fail, and a run without a result, or with an expected outcome that cannot be read, fails.
+
+When one make call names both ``test`` and ``coverage`` (``make test coverage``, as in CI), the
+Makefile sets ``LEAVE_TO_COVERAGE=1`` for ``dv/run_regress.sh``. It asks ``dv/coverage/run.sh
+--list`` which runs coverage will make in Verilator, leaves those out and prints how many it left
+to ``make coverage``. Coverage then judges them as above, so each of them is made once. The runs of
+``dv/coverage/skip.txt`` and of builds that ``BUILDS`` leaves out stay in ``make test``. ``make
+test`` on its own still runs every listed run in the simulator. Note that Verilator draws other
+random numbers than the simulator from the same seed, so in that call the first seed of each test
+runs other traffic than ``make test`` alone would.
+
+On this machine the two MMU builds took 288 and 294 CPU seconds and their 154 runs 415 (large) and
+172 (small) CPU seconds (``make coverage`` with ``BUILDS="mmu_large mmu_small" JOBS=2``). The 308
+runs that ``make test`` leaves to coverage took 593 CPU seconds in the simulator (397 of the bridge
+and 196 of the MMU), measured by ``make test`` on the unchanged lists.
+
+Switches for working on coverage:
+
+================ ======================================================================
+Variable         Effect
+================ ======================================================================
+``JOBS``         parallel runs and builds (default: the number of cores)
+``BUILDS``       builds to make, out of ``large small mmu_large mmu_small``. The runs of
+                 the others are reported as not run, and the call fails
+``TESTS``        a regular expression on test names that selects the runs. The others are
+                 reported as not run, and the call fails
+``REUSE_BUILD``  ``1`` keeps a model that is already built
+``COVERAGE_ALL`` ``1`` runs every listed entry instead of the first seed of each test
+================ ======================================================================
 
 To see which lines are missed, annotate the merged database of a build::
 
-    verilator_coverage --annotate build/coverage/annotate build/coverage/large/merged.dat
+    verilator_coverage --annotate build/coverage/annotate build/coverage/mmu_large/merged.dat
+
+Verilator inlines every task call. To keep the C++ of the MMU's testbench small enough to compile
+in a few minutes, ``clb_mmu_tb`` runs each group of tests in a process of its own when it is built
+with Verilator, and the simulator calls the groups directly. A new group of tests is added to
+``run_top_test`` in the same form.
 
 Other features
 --------------
