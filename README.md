@@ -101,8 +101,10 @@ The MMU is specified in [doc/mmu.rst](doc/mmu.rst), and software sees its regist
 Its testbench, reference model and the checks they make are described in
 [dv/mmu/README.rst](dv/mmu/README.rst).
 
-What the MMU does not have yet: line and branch coverage, formal proofs in `make formal`, a layout
-with `make pnr`, an equivalence check and gate-level runs. Only its large build is synthesized.
+The MMU has its own line and branch coverage and cover points in `make coverage`, unit proofs of
+its six properties in `make formal`, its own mutants, and a reduced build that `make pnr` lays out,
+`make eq` proves equal to its RTL and `make gls` runs at gate level. Its large build is synthesized
+and timed by `make synth`.
 
 ## Layout
 
@@ -128,10 +130,10 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator (`-Wall`) and slang on both builds of both tops |
-| `make test` | the write tracker's and the walker's own testbenches, and every top-level test of `dv/tests/cases/` in the simulator, in both builds of both tops, with the bridge's SVA checker bound |
+| `make test` | the write tracker's and the walker's own testbenches, and every top-level test of `dv/tests/cases/` in the simulator, in both builds of both tops, with the SVA checkers of both tops bound |
 | `make elab` | checks the elaborated design of both tops for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | the bridge's testbench in Verilator, with line and branch coverage of the bridge's RTL and the cover points of the test plan, on the first listed seed of each test and build |
-| `make formal` | SymbiYosys proofs of the bridge's six properties, unit by unit, and bounded checks of them on the whole bridge (see [formal/README.rst](formal/README.rst)) |
+| `make coverage` | the testbenches of both tops in Verilator, with line and branch coverage of each top's RTL and the cover points of the test plan, on the first listed seed of each test and build |
+| `make formal` | SymbiYosys proofs of the six properties of each top, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)) |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
 
 `.ci/run` installs what these need and runs the same command. On this 8-core machine, on a clean
@@ -147,8 +149,9 @@ minutes on two cores, and the simulator still runs every listed seed in `make te
 `COVERAGE_ALL=1` to measure coverage over every listed run.
 
 Outside CI, `make synth` synthesizes the large builds of both tops at the ASAP7 slow corner, `make pnr`
-lays out the bridge's reduced build, `make eq` proves the routed netlist equal to its RTL, `make gls`
-runs the gate-level checks, and `make model` runs the protocol models. The tools behind each target
+lays out the reduced builds of both tops, `make eq` proves each routed netlist equal to its RTL,
+`make gls` runs the gate-level checks of both, and `make model` runs the protocol models. The targets
+`pnr-bridge`, `pnr-mmu`, `eq-bridge`, `eq-mmu`, `gls-bridge` and `gls-mmu` run one top. The tools behind each target
 are listed in `tools/README.rst`.
 
 ## Measured results
@@ -185,8 +188,11 @@ before placement.
 | Read bandwidth, one context per stream, large build | 95% of peak | 95.6% to 97.1% on three seeds, 92.6% on a fourth | as above, with each stream in its own context (`mmu_perf_read_bw_ctx8`) | `make test` |
 | Write bandwidth, large build | 90% of peak | 100.0% on three seeds | one ID writing 256 KB linearly with aligned INCR16, the same translation and latencies (`mmu_perf_write_bw`) | `make test` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/mmu_waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +89.6 ps by the layout estimate, +327.2 ps with ideal clocks | ASAP7 slow corner, no macros, before the translation queue was split into units | `make synth` |
-| Cells, large build | none | 122,985, of which 21,889 registers | area 16,862.5 um2, as above | `make synth` |
+| Line coverage of the RTL | 90% | 98.7% (large), 98.7% (small) | files of `rtl/clb_mmu.f`, first listed seed of each test, no `mmu_perf_` or chain tests, merged per build | `make coverage` |
+| Branch coverage of the RTL | 90% | 98.7% (large), 98.6% (small) | as above | `make coverage` |
+| Cover points of the test plan | every one hit | 104 of 104 hit in each build | both builds | `make coverage` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +160.2 ps by the layout estimate, +323.6 ps with ideal clocks | ASAP7 slow corner, no macros | `make synth` |
+| Cells, large build | none | 122,956, of which 21,889 registers | area 16,850.9 um2 | `make synth` |
 
 Bandwidth is counted from the first to the last data beat, so the cold-start walks before the first
 beat are outside it. Counted from the first request, the figures are 95.2% to 95.7% (one context),
@@ -217,6 +223,23 @@ in every simulation of `make test` and `make coverage`.
 | A line checked before and after a commit is judged by the table the specification assigns it, with APB writes free | `chk_commit` on `clb_check`, k-induction | | `make formal` |
 | The units' own assertions | | 10 steps | `make formal` |
 
+The system MMU's six properties are proved the same way, unit by unit, at the MMU's formal size
+(DATA_W 128, ID_W 1, NUM_TLB 4, NUM_WC 4, NUM_WALK 2, NUM_AR 4, NUM_AW 4, NUM_IDT 2, NUM_CTX 2), with
+the units' own invariants (age matrix, ID table counts, one-hot picks, a TLB that never holds two
+entries one lookup can match). Each property is also written as concurrent SVA in
+`dv/sva/clb_mmu_*_sva.sv`, bound in every MMU simulation of `make test` and `make coverage`. The 55
+MMU tasks, witnesses included, took 6 min 46 s with two jobs and 571 s of CPU time. Engines, depths,
+times and what each task leaves open are in [formal/README.rst](formal/README.rst).
+
+| MMU property | Tasks, units and engine | Bound | Target of make |
+|---|---|---|---|
+| Each ID's responses return in upstream order | `mmu_req_order_ar`, `mmu_req_order_aw` on `clb_mmu_req`, `mmu_resp_b`, `mmu_resp_r` on `clb_mmu_resp`, k-induction | unbounded | `make formal` |
+| Every accepted burst gets exactly one response | `mmu_req_once_ar`, `mmu_req_once_aw` (each burst leaves the queue once), `mmu_resp_b`, `mmu_resp_r` (one upstream response each), `mmu_resp_live` (at most 3 cycles while the master is ready), k-induction | unbounded, with no bound on the wait in the queue | `make formal` |
+| A faulting burst sends no downstream request and no W beat | `mmu_req_fault_ar`, `mmu_req_fault_aw` (k-induction), `mmu_wdat_beats` on `clb_mmu_wdat` (pdr) | unbounded | `make formal` |
+| Nothing is issued downstream on a TLB entry after the invalidation that removed it took effect | `mmu_inv_tlb`, `mmu_inv_wc`, `mmu_inv_req_rd`, `mmu_inv_req_wr`, with `mmu_tlb_overlap`, k-induction | unbounded | `make formal` |
+| SYNC does not complete while an older transaction or walk remains | `mmu_sync_regs` on `clb_mmu_regs`, `mmu_sync_walk` on `clb_mmu_ptw` (k-induction), `mmu_sync_ar`, `mmu_sync_aw` on the queues (bounded) | unbounded, 10 steps for the queues | `make formal` |
+| A walk ends within 10 cycles of its last descriptor read (11 for a prefetch walk nobody joined) | `mmu_ptw_end` on two walk slots (pdr), with `mmu_ptw_glue` and `mmu_ptw_wcache` (k-induction) | unbounded, at two walk slots | `make formal` |
+
 ### Layout, equivalence and gate level
 
 The full-size design is synthesized and timed by `make synth`. It has about 200,000 cells, so
@@ -237,6 +260,26 @@ their halo). The reset is timed from the clock tree on. The layout took 12 min 1
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
 | Control outputs after reset, from X | all known | all known from the third clock edge of reset | `make gls` |
+
+The system MMU has 122,956 cells at its large build, so `make pnr` lays out a reduced build from the
+same `syn/config.mk` and `syn/constraints.sdc` (`CLB_TOP=clb_mmu_top`, `CLB_SIZE=reduced`):
+DATA_W=256, ID_W=1, NUM_TLB=2, NUM_WC=2, NUM_WALK=2, NUM_AR=2, NUM_AW=2, NUM_IDT=1, NUM_CTX=1. That
+keeps the 256-bit data path and both TLB lookup ports, with every other count at the least the RTL
+takes: the TLB and the walk cache need two entries for their pseudo-LRU tree, the walker two slots,
+and a translation queue of one entry would be read through an index that can pass its end. The MMU
+has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
+
+| MMU figure | Required | Measured | Target of make |
+|---|---|---|---|
+| Cells after layout | none | 26,778 standard cells (19,632 after synthesis, 4,884 of them registers) | `make pnr` |
+| Area and utilization | none | 3,476.5 um2 of cells, 48.6% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 27,500 of 27,500, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +663.7 ps and +897.9 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +58.4 ps and +16.2 ps, no negative slack | `make pnr` |
+| Port delays | minimum and maximum on every port | on all 830 inputs but the clock and all 783 outputs | `make pnr` |
+| Routed netlist against its RTL | equivalent | equivalent, with the eight x values of the reference free, so the netlist must agree whatever they hold | `make eq` |
+| Synthesized and routed netlists in the simulator | pass | `mmu_smoke` and `mmu_rand_nested` pass on both | `make gls` |
+| Control outputs after reset, from X | all known | all 15 known from the third clock edge of reset | `make gls` |
 
 `make model` runs eight protocol model checks, and all eight give their expected result: the message
 model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
