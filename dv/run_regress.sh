@@ -20,14 +20,15 @@ if [ -z "$runs" ]; then
 fi
 
 # Leave out the runs that make coverage runs in Verilator, when both are called together. Coverage
-# judges them against their lists as this script does.
+# judges them against their lists as this script does. Runs from a random initial state stay here,
+# because only the simulator runs them in four states, where an unknown value shows.
 if [ "${LEAVE_TO_COVERAGE:-0}" = "1" ]; then
   if ! handed=$(dv/coverage/run.sh --list); then
     echo "cannot read the runs of make coverage"
     exit 1
   fi
   listed=$(printf '%s\n' "$runs" | wc -l)
-  runs=$(printf '%s\n' "$runs" | awk 'NR == FNR {left[$1 " " $2 " " $3] = 1; next} !(($1 " " $2 " " $3) in left)' \
+  runs=$(printf '%s\n' "$runs" | awk 'NR == FNR {left[$1 " " $2 " " $3] = 1; next} $2 ~ /\+randinit$/ || !(($1 " " $2 " " $3) in left)' \
     <(printf '%s\n' "$handed") -)
   kept=$(printf '%s\n' "$runs" | sed '/^$/d' | wc -l)
   echo "left $((listed - kept)) of $listed listed runs to make coverage, which runs them in Verilator and judges them"
