@@ -240,8 +240,10 @@ When one make call names both ``test`` and ``coverage`` (``make test coverage``,
 Makefile sets ``LEAVE_TO_COVERAGE=1`` for ``dv/run_regress.sh``. It asks ``dv/coverage/run.sh
 --list`` which runs coverage will make in Verilator, leaves those out and prints how many it left
 to ``make coverage``. Coverage then judges them as above, so each of them is made once. The runs of
-``dv/coverage/skip.txt`` and of builds that ``BUILDS`` leaves out stay in ``make test``. ``make
-test`` on its own still runs every listed run in the simulator. Note that Verilator draws other
+``dv/coverage/skip.txt``, of builds that ``BUILDS`` leaves out and from a random initial state
+(``+randinit``) stay in ``make test``. The last stay because only the simulator runs them in four
+states, in which an unknown value shows. ``make test`` on its own still runs every listed run in
+the simulator. Note that Verilator draws other
 random numbers than the simulator from the same seed, so in that call the first seed of each test
 runs other traffic than ``make test`` alone would.
 
