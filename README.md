@@ -309,11 +309,13 @@ checks were run again on the current RTL, with four threads, and took under eigh
   in 5 minutes. The "gets one response" half is therefore proved from the B table and the R
   sequencer onward only.
 - The whole-bridge `acktime` check bounds the CompAck wait at 8 cycles to a depth of 28 steps, but the
-  unit proofs support only 14 cycles at the ports, for four write trackers. The full-size builds have
-  no fixed CompAck bound at the ports, only the 4-cycle rule that leaves out cycles without a TXRSP
-  credit or with another CompAck. With a home that returns a TXRSP credit only when the bridge holds
-  none, a CompAck of the large build waited up to 54 cycles behind other chains' CompAcks
-  (`test_ack_wait_credit_on_empty`, listed as `known-fail` against 14 cycles).
+  unit proofs support 14 cycles at the ports for four write trackers only. In the full-size builds,
+  due CompAcks are sent in round-robin order of their write trackers, so a due CompAck waits for at
+  most NUM_WR - 1 other CompAcks (63 large, 31 small), each of which can wait for the home's TXRSP
+  credit. The failing-wait tests and `test_ack_order_credit_on_empty` check that order in both
+  builds, but no proof covers it, and no test checks it behind a failing older write. With a home
+  that returns a TXRSP credit only when the bridge holds none, a CompAck of the large build waited up
+  to 54 cycles behind 17 others (`test_ack_wait_credit_on_empty`, `known-fail` against 14 cycles).
 - The B response of a failing burst is bounded (14 + 10 cycles per line) only while each of its lines
   holds a write tracker when its data completes. A line that still waits for a free tracker waits as
   long as the home keeps the trackers of other writes. The 9-cycle wait of a ready failing line is
@@ -328,6 +330,27 @@ checks were run again on the current RTL, with four threads, and took under eigh
   a cycle, because a write stays in its queue until its AW is first presented. The large and small
   builds run at one a cycle.
 - The MMU's AxREADY drops for a cycle after an invalidation while translations are looked up again.
-- The MMU has no coverage, formal proofs, layout, equivalence or gate-level runs yet.
+- Only the MMU's reduced build (one ID bit, one context, two-entry TLB, walk cache and queues) is laid
+  out and simulated at gate level. The large build is timed by `make synth` only.
+- The MMU's proofs run at its formal size only, and some links are open. The translation queues'
+  SYNC drain reports (`mmu_sync_ar`, `mmu_sync_aw`) are bounded checks of 10 steps, after two
+  attempts at an unbounded proof. The walk-end bound (10 cycles, 11 for a prefetch walk that frees
+  its slot) is proved for two walk slots, and the large build's four are checked in simulation
+  only. No bound on the time a translated burst waits in its queue is proved, because the ID table
+  holds an ID back while 255 of its bursts of one generation are outstanding. That a done comes
+  only for a burst that left the queue is argued from the response path's proofs and the AXI rules,
+  not proved in one task.
+- The MMU testbench's own checks accept a translation removed by an invalidation until the SYNC that
+  follows, as the specification allows, so only the bound checkers (`dv/sva/clb_mmu_tlb_sva.sv`)
+  catch a lookup or issue on a removed translation. No MMU test offers a dropped W beat while the W
+  register slice's skid entry is full, which only the proof `mmu_wdat_beats` checks.
+- The MMU's local write error queue uses at most NUM_AW - 2 of its NUM_AW entries, because every
+  pending local B also holds an ID table entry, and the drop of a fill that meets an invalidation in
+  the TLB and the walk cache can never act, because the walker withholds such fills. Both show as
+  missed branches in `make coverage`. Verilator also counts the AR and AW copies of `clb_mmu_req`
+  apart, so each copy's branches for the other channel are missed, and two lines of
+  `clb_mmu_req_idt` are not reached in the small build.
+- Some MMU cover points (the AR_AFTER_AW holds, full queues and stalls) are hit only by random tests
+  on their listed seeds.
 - The two-core time of `.ci/run` (92 min 17 s) was measured before the last tests and proofs were
   added, which should bring it to about 98 minutes, close to the 100 minutes it must stay within.
