@@ -540,7 +540,6 @@ mmu_cov_power_up_reset   a random start state, with every ready and valid output
                          first cycle of reset, which the harness's own check leaves out
 ======================== =======================================================================
 
-``mmu_cov_power_up_reset`` is listed as ``known-fail``. The walk port's ARVALID and RREADY are
-registers that the reset clears only at the first clock edge, so from some start states they are
-high in the first cycle of reset, although every ready and valid output must be low while
-``i_rst_n`` is low.
+``mmu_cov_power_up_reset`` found the walk port's ARVALID and RREADY high in the first cycle of
+reset from some start states, because the reset cleared their registers only at the first clock
+edge. Both outputs are now gated by the reset, as the other ready and valid outputs are.
