@@ -311,9 +311,10 @@ Bursts issued on hits                          one per cycle on each channel
 Walk reads in flight                           NUM_WALK, one per walk slot
 ============================================== ===========================================
 
-With two walk slots, a walk that needs no further descriptor read hands its result to the
-translation queues within 10 cycles of the walk-port R beat that returned its last descriptor, and
-a prefetch walk that no request joined frees its slot within 11 cycles of that beat.
+A walk that needs no further descriptor read hands its result to the translation queues within
+2 x NUM_WALK + 6 cycles of the walk-port R beat that returned its last descriptor (10 cycles with
+two walk slots, 14 with four), and a prefetch walk that no request joined frees its slot within
+2 x NUM_WALK + 7 cycles of that beat.
 
 The measured figures are in the README.
 
