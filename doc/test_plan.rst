@@ -175,16 +175,16 @@ These points are not hit in either build:
 MMU
 ~~~
 
-Measured by ``make coverage`` with ``BUILDS="mmu_large mmu_small" JOBS=2``, 77 runs per build (the
-first listed seed of each MMU test, without the ``mmu_perf_`` tests and the chain test), merged per
-build. The cover points of ``dv/coverage/mmu_cover_points.txt`` are reported with them.
+Measured by ``make coverage`` in CI, 82 runs per build (the first listed seed of each MMU test,
+without the ``mmu_perf_`` tests and the chain test), merged per build, with the cover points of
+``dv/coverage/mmu_cover_points.txt``.
 
-============== ===================== =====================
-Build          Lines                 Branches
-============== ===================== =====================
-MMU large      1785 of 1807 (98.8%)  1532 of 1552 (98.7%)
-MMU small      1783 of 1807 (98.7%)  1518 of 1540 (98.6%)
-============== ===================== =====================
+============== ===================== ===================== ============
+Build          Lines                 Branches              Cover points
+============== ===================== ===================== ============
+MMU large      1760 of 1784 (98.7%)  1564 of 1584 (98.7%)  104 of 104
+MMU small      1760 of 1784 (98.7%)  1550 of 1572 (98.6%)  104 of 104
+============== ===================== ===================== ============
 
 The files with the lowest figures are ``clb_mmu_ptw_step`` (88.5% of lines), ``clb_mmu_wcache``
 (93.3% of lines), ``clb_mmu_tlb`` (94.2% of lines) and ``clb_mmu_req_issue`` (95.7% of branches),
@@ -247,10 +247,10 @@ the simulator. Note that Verilator draws other
 random numbers than the simulator from the same seed, so in that call the first seed of each test
 runs other traffic than ``make test`` alone would.
 
-On this machine the two MMU builds took 288 and 294 CPU seconds and their 154 runs 415 (large) and
-172 (small) CPU seconds (``make coverage`` with ``BUILDS="mmu_large mmu_small" JOBS=2``). The 308
-runs that ``make test`` leaves to coverage took 593 CPU seconds in the simulator (397 of the bridge
-and 196 of the MMU), measured by ``make test`` on the unchanged lists.
+In the CI run on this machine the bridge's builds took 365 (large) and 305 (small) CPU seconds and
+their runs 912 and 615, and the MMU's builds 247 and 238 CPU seconds and their runs 479 and 271.
+The runs that ``make test`` leaves to coverage took about 590 CPU seconds in the simulator, measured
+by ``make test`` alone on the lists before the MMU's coverage tests were added.
 
 Switches for working on coverage:
 

@@ -73,6 +73,8 @@ from a 48-bit virtual address through an intermediate physical address to a 40-b
 under VMSAv8-64 tables with the 4 KB granule. Its downstream port carries the bridge's AXI4 slave
 signals, so it can drive `clb_top` directly, and its page-table walks use a read port of their own.
 
+This is release 1.0 of the system MMU.
+
 | Feature | Large build | Small build |
 |---|---|---|
 | AXI data width | 256 bits | 128 bits |
@@ -136,17 +138,33 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of the six properties of each top, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)) |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command. On this 8-core machine, on a clean
-clone with an empty HOME, it passed in 38 min 36 s, of which `make formal` took 6 min 48 s with its
-four jobs. Pinned to two cores (`taskset -c 0,1`), with the other six cores kept busy by other jobs,
-one whole run of the previous version passed in 92 min 17 s. The failing-write wait tests, the MMU
-probe tests and two write proofs were added after that run. They add about 13 CPU-minutes, about 6
-minutes on two cores, and the two-core run was not repeated.
+`.ci/run` installs what these need and runs the same command. On a clean clone of this version with
+an empty HOME, it passed in 24 min 57 s on this 8-core machine, using 104 minutes of CPU time, and in
+56 min 22 s pinned to two cores (`taskset -c 0,1`). The two runs were made at the same time, so each
+shared the machine with the other, and both times are on the high side. In the 8-core run
+`make formal` took 5 min 41 s with its four jobs. The version before the MMU's coverage and proofs
+were added took 38 min 36 s on eight cores.
 
-Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` tests,
-which repeat the random tests' traffic at length to measure a figure. That keeps CI within 100
-minutes on two cores, and the simulator still runs every listed seed in `make test`. Set
-`COVERAGE_ALL=1` to measure coverage over every listed run.
+Three changes keep that time down:
+
+- When `make test` and `make coverage` run in one make call, as in CI, `make test` leaves to
+  coverage the runs that coverage makes in Verilator (the first listed seed of each test and build,
+  312 of 419 runs), and coverage judges them against their lists. Each of these runs is therefore
+  made once. Runs from a random initial state stay in the simulator, which runs them in four states.
+  `make test` on its own still runs every listed run in the simulator.
+- The random soaks (`test_random`, `test_random_strong` and both W-after-R soaks) run 200
+  transactions a seed instead of 400. At 400, the second half of their first seeds hit no line,
+  branch or cover point that the other tests of `make coverage` missed, in either build. Halving
+  them saved 187 CPU seconds in `make test` and 133 in `make coverage`.
+- Eleven bridge mutants that ran to the testbench watchdog in a soak or in `link_stress` now name a
+  shorter listed test that fails with the same fault, which saved 432 CPU seconds.
+
+Coverage runs each test once per build, on its first listed seed, and leaves out the `perf_` and
+`mmu_perf_` tests, which repeat the random tests' traffic at length to measure a figure, and the
+chain test, whose top would need a third bridge build (`dv/coverage/skip.txt`). The simulator still
+runs every listed seed in `make test`. Set `COVERAGE_ALL=1` to measure coverage over every listed
+run. The longest single runs of CI are `cov_fault_count_saturate` in coverage, about 8 minutes per
+build, because its 65,000 failing lines make the testbench slow in Verilator.
 
 Outside CI, `make synth` synthesizes the large builds of both tops at the ASAP7 slow corner, `make pnr`
 lays out the reduced builds of both tops, `make eq` proves each routed netlist equal to its RTL,
@@ -352,5 +370,3 @@ checks were run again on the current RTL, with four threads, and took under eigh
   `clb_mmu_req_idt` are not reached in the small build.
 - Some MMU cover points (the AR_AFTER_AW holds, full queues and stalls) are hit only by random tests
   on their listed seeds.
-- The two-core time of `.ci/run` (92 min 17 s) was measured before the last tests and proofs were
-  added, which should bring it to about 98 minutes, close to the 100 minutes it must stay within.
