@@ -140,8 +140,9 @@ make lint test elab coverage formal mutants
 
 `.ci/run` installs what these need and runs the same command. On a clean clone of this version with
 an empty HOME, it passed in 24 min 57 s on this 8-core machine, using 104 minutes of CPU time, and in
-56 min 22 s pinned to two cores (`taskset -c 0,1`). The two runs were made at the same time, so each
-shared the machine with the other, and both times are on the high side. In the 8-core run
+56 min 22 s pinned to two cores (`taskset -c 0,1`). The two runs started together, so the 8-core run
+shared its cores with the two-core run, and the two-core run shared cores 0 and 1 with the other for
+its first 25 minutes. Both times are therefore on the high side. In the 8-core run
 `make formal` took 5 min 41 s with its four jobs. The version before the MMU's coverage and proofs
 were added took 38 min 36 s on eight cores.
 
