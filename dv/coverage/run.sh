@@ -171,14 +171,14 @@ run_one() {
   local rc=$?
   times >"$log.cpu"
   local cpu
-  cpu=$(awk 'NR == 2 {split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5}' "$log.cpu")
+  cpu=$(cpu_seconds "$log.cpu")
   if [ $rc -eq 0 ] && grep -q "TEST $test PASS" "$log" && ! grep -q "TEST $test FAIL" "$log"; then
     echo "RESULT $test $build $seed PASS ${cpu}s"
   else
     echo "RESULT $test $build $seed FAIL ${cpu}s exit $rc, see $log"
   fi
 }
-export -f run_one
+export -f run_one cpu_seconds
 export out
 
 results=$(printf '%s\n' "$sorted" | awk '$1 == "RUN" {$1 = ""; sub(/^ /, ""); print}' |
