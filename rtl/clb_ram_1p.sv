@@ -25,7 +25,27 @@ module clb_ram_1p #(
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PAD_W = COLS * TILE_BITS;
 
-  if (DEPTH * WIDTH > MAX_FLOP_BITS) begin : g_macro
+  // Snoop filter way macro
+  localparam int WAY_WORDS = 2048;
+  localparam int WAY_BITS = 39;
+
+  if ((DEPTH == WAY_WORDS) && (WIDTH <= WAY_BITS)) begin : g_way
+    // Narrower words are padded with zeros, and the padding is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WAY_BITS-1:0] way_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    fakeram7_2048x39 u_way (
+      .rd_out (way_rdata),
+      .addr_in(i_addr),
+      .we_in  (i_we),
+      .wd_in  (WAY_BITS'(i_wdata)),
+      .clk    (i_clk),
+      .ce_in  (i_en)
+    );
+
+    assign o_rdata = way_rdata[WIDTH-1:0];
+  end else if (DEPTH * WIDTH > MAX_FLOP_BITS) begin : g_macro
     logic [PAD_W-1:0]       wdata_pad;
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROW_W-1:0]       row;
