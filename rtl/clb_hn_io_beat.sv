@@ -1,0 +1,121 @@
+// Inbound data beat check
+
+module clb_hn_io_beat
+  import clb_pkg::*;
+  import clb_link_pkg::*;
+  import clb_hn_pkg::*;
+#(
+  parameter int DATA_W = 256,
+  parameter int NUM_HT = 128,
+  localparam int BEATS = LINE_W / DATA_W,
+  localparam int HT_W = (NUM_HT > 1) ? $clog2(NUM_HT) : 1
+) (
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+
+  // A credited flit on the data channel
+  input  logic                  i_valid,
+  input  logic [DBID_W-1:0]     i_id,
+  input  logic [BEAT_NUM_W-1:0] i_beat,
+  input  logic                  i_last,
+  input  logic                  i_cancel,
+
+  // Trackers waiting for this kind of data, and for any data of this port
+  input  logic [NUM_HT-1:0]     i_open,
+  input  logic [NUM_HT-1:0]     i_live,
+
+  output logic                  o_accept,
+  output logic [HT_IDX_W-1:0]   o_htid,
+  output hn_err_kind_e          o_err_kind
+);
+
+  logic                  line_open_r;
+  logic [BEAT_NUM_W-1:0] next_beat_r;
+  logic [HT_W-1:0]       line_htid_r;
+  logic [NUM_HT-1:0]     seen_r;
+  logic [NUM_HT-1:0]     seen_nxt;
+
+  logic [HT_W-1:0]       htid;
+  logic                  final_beat;
+  logic                  id_ok;
+  logic                  beyond;
+  logic                  in_order;
+  logic                  last_ok;
+
+  assign htid       = i_id[HT_W-1:0];
+  assign final_beat = (i_beat == BEAT_NUM_W'(BEATS - 1));
+
+  // Check the tracker waits for this line, and that its line is not complete yet
+  assign id_ok  = (32'(i_id) < NUM_HT) && i_open[htid];
+  assign beyond = seen_r[htid];
+
+  // Check the beat continues the open line or starts a new one
+  assign in_order = line_open_r ? ((i_beat == next_beat_r) && (htid == line_htid_r)) : (i_beat == '0);
+
+  // A cancelled line may end early, a normal line ends on its final beat only
+  assign last_ok = i_cancel ? (i_last || !final_beat) : (i_last == final_beat);
+
+  always_comb begin
+    o_accept   = 1'b0;
+    o_err_kind = ERR_NONE;
+    if (i_valid) begin
+      if (!id_ok) begin
+        o_err_kind = ERR_BAD_ID;
+      end else if (beyond || !in_order || !last_ok) begin
+        o_err_kind = ERR_DATA_BEYOND;
+      end else begin
+        o_accept = 1'b1;
+      end
+    end
+  end
+
+  assign o_htid = HT_IDX_W'(htid);
+
+  // Track the line under way
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_open_r <= 1'b0;
+      next_beat_r <= '0;
+    end else if (o_accept) begin
+      line_open_r <= !i_last;
+      next_beat_r <= i_last ? '0 : i_beat + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_accept) begin
+      line_htid_r <= htid;
+    end
+  end
+
+  // Mark a line complete until its tracker stops waiting, so a repeated line is refused
+  always_comb begin
+    seen_nxt = seen_r & i_live;
+    if (o_accept && i_last) begin
+      seen_nxt[htid] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else begin
+      seen_r <= seen_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  accept_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_accept |-> i_valid && (o_err_kind == ERR_NONE));
+  open_is_live_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_open & ~i_live) == '0);
+  beat_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(next_beat_r) < BEATS);
+  after_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && (32'(i_id) < NUM_HT) && i_open[htid] && seen_r[htid]) |-> (o_err_kind == ERR_DATA_BEYOND));
+  open_line_waits_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_accept && !i_last) |=> line_open_r);
+`endif
+
+endmodule
