@@ -67,5 +67,19 @@ check msg_fail_sent_early "$here/clb_msg.m" fail "FAIL_SENT_AFTER_HOLD: true/FAI
 check wrpipe "$here/clb_wrpipe.m" pass
 check wrpipe_alloc_misses_sent "$here/clb_wrpipe.m" fail "ALLOC_SEES_SENT: true/ALLOC_SEES_SENT: false"
 
+# Directory home node: message model (two caches and one I/O requester; two
+# I/O requesters with crossing write chains), and the coherence pipeline
+check hn_msg "$here/clb_hn_msg.m" pass
+check hn_msg_readonce "$here/clb_hn_msg.m" pass "rd: 0..0/rd: 1..2" "NREQ: 3;/NREQ: 2;"
+check hn_msg_cu_drop "$here/clb_hn_msg.m" fail "CU_KEEPS_COPY: true/CU_KEEPS_COPY: false"
+check hn_msg_absent_evict "$here/clb_hn_msg.m" fail "ABSENT_KEEPS_ENTRY: true/ABSENT_KEEPS_ENTRY: false"
+check hn_msg_cross "$here/clb_hn_msg.m" pass "CROSS: false/CROSS: true" "NT: 3;/NT: 5;"
+check hn_msg_cross_retry "$here/clb_hn_msg.m" fail "CROSS: false/CROSS: true" "NT: 3;/NT: 5;" "IO_FIFO: true/IO_FIFO: false"
+check hn_pipe "$here/clb_hn_pipe.m" pass
+check hn_pipe_no_set_hazard "$here/clb_hn_pipe.m" fail "SET_HAZARD: true/SET_HAZARD: false"
+check hn_pipe_no_line_hazard "$here/clb_hn_pipe.m" fail "LINE_HAZARD: true/LINE_HAZARD: false"
+check hn_pipe_no_end_forward "$here/clb_hn_pipe.m" fail "FORWARD_END: true/FORWARD_END: false"
+check hn_pipe_victim_recorded "$here/clb_hn_pipe.m" fail "EXCLUDE_RECORDED: true/EXCLUDE_RECORDED: false"
+
 echo "models: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
