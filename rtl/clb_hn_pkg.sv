@@ -5,8 +5,7 @@ package clb_hn_pkg;
   import clb_pkg::*;
   import clb_link_pkg::*;
 
-  // Largest port counts of any build
-  localparam int MAX_IO = 2;
+  // Largest cache port count of any build
   localparam int MAX_CPU = 4;
 
   // Home tracker index, carried in dbid and snoop transaction IDs
@@ -14,7 +13,6 @@ package clb_hn_pkg;
 
   // Port number: cache port bit above the index
   localparam int PORT_IDX_W = 2;
-  localparam int PORT_W = PORT_IDX_W + 1;
 
   // Snoop filter entry, one 39-bit word per way; the tag keeps every line bit above one set bit
   localparam int SF_TAG_W = LINE_ADDR_W - 1;

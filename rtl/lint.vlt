@@ -13,3 +13,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/clb_hn_dbuf_src.sv" -match "*'i_clear'*"
 
 // The write job queue of the memory port needs no occupancy count
 lint_off -rule PINCONNECTEMPTY -file "*rtl/clb_hn_mem.sv" -match "*'o_count'*"
+
+// The home node takes only part of the bridge's packages
+lint_off -rule UNUSEDPARAM -file "*rtl/clb_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/clb_link_pkg.sv"
+
+// The memory port counts its own W beats, so the beat number of the buffer's memory sink is unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/clb_hn_top.sv" -match "*'buf_out_beat'*"
