@@ -129,6 +129,13 @@ module clb_hn_dbuf_sink
         o_out_be   = line_mask_r[b*STRB_W+:STRB_W];
       end
     end
+
+    // Zero the bytes no source wrote, so that unwritten RAM contents never leave the buffer
+    for (int i = 0; i < STRB_W; i++) begin
+      if (!o_out_be[i]) begin
+        o_out_data[i*8+:8] = '0;
+      end
+    end
   end
 
   assign o_out_valid = arrive_r || line_valid_r;
