@@ -33,6 +33,24 @@ MMU_UNITS = {
 MMU_COUNTS = {"clb_mmu_req": 6, "clb_mmu_ptw": 6, "clb_mmu_tlb": 4, "clb_mmu_wcache": 4, "clb_mmu_regs": 4,
               "clb_mmu_resp": 3, "clb_mmu_wdat": 3}
 
+# The home node's units, and how many of its 30 rows each one gets
+HN_UNITS = {
+    "clb_hn_io_port": ["clb_hn_io_port.sv", "clb_hn_io_credit.sv", "clb_hn_io_beat.sv"],
+    "clb_hn_cpu_port": ["clb_hn_cpu_port.sv"],
+    "clb_hn_ingress": ["clb_hn_ingress.sv", "clb_hn_ingress_park.sv"],
+    "clb_hn_sf": ["clb_hn_sf.sv"],
+    "clb_hn_pipe": ["clb_hn_pipe.sv", "clb_hn_pipe_plan.sv"],
+    "clb_hn_trk": ["clb_hn_trk.sv", "clb_hn_trk_age.sv", "clb_hn_trk_cam.sv"],
+    "clb_hn_snp": ["clb_hn_snp.sv"],
+    "clb_hn_dbuf": ["clb_hn_dbuf.sv", "clb_hn_dbuf_src.sv", "clb_hn_dbuf_bank.sv", "clb_hn_dbuf_sink.sv"],
+    "clb_hn_mem": ["clb_hn_mem.sv"],
+    "clb_hn_rsp": ["clb_hn_rsp.sv", "clb_hn_rsp_line.sv"],
+    "clb_hn_regs": ["clb_hn_regs.sv"],
+}
+HN_COUNTS = {"clb_hn_io_port": 3, "clb_hn_cpu_port": 3, "clb_hn_ingress": 3, "clb_hn_sf": 1, "clb_hn_pipe": 4,
+             "clb_hn_trk": 5, "clb_hn_snp": 3, "clb_hn_dbuf": 2, "clb_hn_mem": 2, "clb_hn_rsp": 2,
+             "clb_hn_regs": 2}
+
 # Names that mark a line as control logic
 CONTROL = re.compile(
     r"valid|ready|fire|grant|busy|stop|state|count|ptr|head|tail|elder|hold|sent|retry|credit|done|"
@@ -106,7 +124,7 @@ def add_rows(unit, count, kind, table):
         if row and not row.startswith("#") and len(fields) > 7:
             held.add(fields[7])
     pool = []
-    for name in {**UNITS, **MMU_UNITS}[unit]:
+    for name in {**UNITS, **MMU_UNITS, **HN_UNITS}[unit]:
         for number, text in candidates("rtl/" + name):
             line_kind = "control" if CONTROL.search(text) else "data"
             if line_kind == kind and text.strip() not in held:
@@ -169,11 +187,13 @@ def main(units, counts):
 
 if __name__ == "__main__":
     # draw.py UNIT COUNT KIND TABLE adds rows to an existing table; with no arguments it draws the
-    # bridge's table anew, and with --mmu the system MMU's
+    # bridge's table anew, with --mmu the system MMU's and with --hn the home node's
     if len(sys.argv) == 5:
         for added in add_rows(sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]):
             print("\t".join(str(field) for field in added))
     elif sys.argv[1:] == ["--mmu"]:
         main(MMU_UNITS, MMU_COUNTS)
+    elif sys.argv[1:] == ["--hn"]:
+        main(HN_UNITS, HN_COUNTS)
     else:
         main(UNITS, {unit: PER_UNIT for unit in UNITS})
