@@ -1,0 +1,1 @@
+dv/sva/clb_hn_top_sva.sv
