@@ -11,6 +11,8 @@ FLOW_HOME ?= /opt/orfs/flow
 RAM_MACROS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
 ELAB_CMD = gatesyn lint --top clb_top --rules chip --no-latches --ours $(RAM_MACROS) --empty-blackboxes -f rtl/clb.f
 MMU_ELAB_CMD = gatesyn lint --top clb_mmu_top --rules chip --no-latches -f rtl/clb_mmu.f
+HN_RAM_MACROS := $(RAM_MACROS) $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v
+HN_ELAB_CMD = gatesyn lint --top clb_hn_top --rules chip --no-latches --ours $(HN_RAM_MACROS) --empty-blackboxes -f rtl/clb_hn.f
 
 # Synthesis and timing at the slow corner: $(SYNTH_CMD) out=DIR -GNAME=VALUE..
 SYNTH_THREADS ?= 1
