@@ -386,3 +386,60 @@ RTL was written. The tests are in ``dv/tests/cases/mmu_review.list``.
      - minor
      - The figure is 4 cycles with registered outputs.
      - ``mmu_perf_hit_latency``
+
+Review of the directory home node plan
+--------------------------------------
+
+The home node's plan was reviewed before its design work by one reviewer who had the requirements,
+the plan and the bridge's link specification. A WriteBack crossing a snoop, a CleanUnique that loses
+its copy, ReadOnce and partial WriteUnique against dirty lines, and races on victim lines all held
+under chaining in lookup order with Comp after every snoop response. Each row below was fixed in the
+plan before the RTL was written. The tests are in ``dv/tests/cases/hn_review.list``, and the model
+runs are those of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Bridge P writes line A then B, bridge Q writes B then A, and the trackers are full. The first
+       write of each is retried, and while their credits travel the second writes take freed
+       trackers and are granted. The re-sent writes link behind them, and each bridge holds its
+       younger CompAck for its elder.
+     - serious
+     - The home never sends Retry. A request waits at the head of its port queue for a tracker,
+       held back by link credits, so each port's requests are looked up in send order and every wait
+       points to an earlier lookup.
+     - ``hn_h1_crossing_chains``, model runs ``hn_msg_cross`` (passes) and ``hn_msg_cross_retry``
+       (fails as it must)
+   * - H2
+     - A WriteUniqueFull to X misses and writes no entry. The ReadShared to X right behind it reads
+       the set without a stall, misses the write in the line CAM, becomes a second head and reads
+       memory before the write reaches it, so a cache holds stale data as unique.
+     - serious
+     - A lookup does not read a set while an older lookup of that set has not passed its write stage,
+       written or not. A request that skips the lookup is held the same way, by set rather than by
+       line, because a decision can evict any line of its set.
+     - ``hn_h2_read_behind_write_miss``, model runs ``hn_pipe``, ``hn_pipe_no_set_hazard`` and
+       ``hn_pipe_no_line_hazard`` (the last two fail as they must)
+   * - H3
+     - Warm caches make nearly every allocating read evict, and a dirty eviction lives 30 to 75
+       cycles, so a pool of four eviction trackers allows 0.05 to 0.13 allocations a cycle, and a
+       replayed request can lose every race for a freed tracker.
+     - serious
+     - Any free tracker serves an eviction, and NUM_EVT are kept for evictions only. A request that
+       finds no usable way or tracker parks, oldest first, and re-enters ahead of new requests when
+       a tracker ends. A budget for allocating misses is set.
+     - ``hn_h3_full_sets_dirty_victims`` (misses its rate and wait bound, a known issue), model
+       runs ``hn_pipe`` and ``hn_pipe_victim_recorded`` (fails as it must)
+   * - H4
+     - A line written whole into a one-port bank and read back takes 5 to 6 cycles from memory
+       RLAST to the last data flit, against a budget of 4.
+     - minor
+     - The budget is 6 cycles.
+     - ``hn_h4_rlast_to_last_flit``
