@@ -417,7 +417,7 @@ module clb_hn_tb
     env_ready = 0;
     first_credit = -1;
     reset_end = 0;
-    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 100000;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 60000;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hn_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
