@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Mutant runs
 #
-# Usage: dv/mutants/run.sh [OUT_DIR]   (JOBS and MUT_TIMEOUT in seconds may be set)
+# Usage: dv/mutants/run.sh [OUT_DIR]   (JOBS and MUT_TIMEOUT in seconds may be set, and MUT_UNITS
+# names the units whose rows run, all when unset)
 # Each row of mutants.tsv is applied to its own copy of the RTL under OUT_DIR and its test is run
 # there. A build failure, a wall-clock timeout or a test that fails without the fault gives no
 # verdict and never counts as a kill.
@@ -14,6 +15,7 @@ table=$root/${MUT_TABLE:-dv/mutants/mutants.tsv}
 waivers=$root/${MUT_WAIVERS:-dv/mutants/waivers.tsv}
 sim_run=$root/tools/sim_run.sh
 sim_mmu_run=$root/tools/sim_mmu_run.sh
+sim_hn_run=$root/tools/sim_hn_run.sh
 sim_unit=$root/tools/sim_unit.sh
 start=$(date +%s)
 
@@ -21,6 +23,8 @@ large=(-GDATA_W=256 -GNUM_RD=96 -GNUM_WR=64 -GNUM_REGIONS=32)
 small=(-GDATA_W=128 -GNUM_RD=48 -GNUM_WR=32 -GNUM_REGIONS=16)
 mmu_large=(-GDATA_W=256 -GID_W=8 -GNUM_TLB=64 -GNUM_WC=32 -GNUM_WALK=4 -GNUM_AR=16 -GNUM_AW=16 -GNUM_IDT=16 -GNUM_CTX=8)
 mmu_small=(-GDATA_W=128 -GID_W=8 -GNUM_TLB=32 -GNUM_WC=16 -GNUM_WALK=2 -GNUM_AR=8 -GNUM_AW=8 -GNUM_IDT=8 -GNUM_CTX=8)
+hn_large=(-GDATA_W=256 -GNUM_IO=2 -GNUM_CPU=4 -GNUM_HT=128 -GNUM_EVT=8 -GSF_SETS=2048 -GSF_WAYS=8)
+hn_small=(-GDATA_W=128 -GNUM_IO=1 -GNUM_CPU=2 -GNUM_HT=64 -GNUM_EVT=4 -GSF_SETS=2048 -GSF_WAYS=4)
 
 # Apply one fault: FILE LINE OLD NEW; prints the line it changed, or nothing
 apply_fault() {
@@ -63,6 +67,8 @@ run_row() {
     small) params=("${small[@]}") ;;
     mmu_large) params=("${mmu_large[@]}") ;;
     mmu_small) params=("${mmu_small[@]}") ;;
+    hn_large) params=("${hn_large[@]}") ;;
+    hn_small) params=("${hn_small[@]}") ;;
     *) echo "RESULT $id no-verdict $test: unknown build $build"; return ;;
   esac
   cd "$dir" || return
@@ -73,6 +79,18 @@ run_row() {
     rc=$?
     started='^\[[0-9]+\] phase '
     passed="^PASS clb_wr_trk_tb"
+  elif [ "$name" = "clb_hn_dbuf_tb" ]; then
+    local defines=()
+    [ "$build" = "hn_small" ] && defines=(-DCLB_SMALL)
+    timeout "$limit" "$sim_unit" "$log" dv/unit/clb_hn_dbuf_tb.f clb_hn_dbuf_tb "$seed" "${defines[@]}"
+    rc=$?
+    started='^\[[0-9]+\] phase '
+    passed="^PASS clb_hn_dbuf_tb"
+  elif [[ "$build" == hn_* ]]; then
+    timeout "$limit" "$sim_hn_run" "$log" clb_hn_tb "$name" "$seed" 0 rtl/clb_hn.f:dv/hn/clb_hn_tb.f "${params[@]}"
+    rc=$?
+    started="^TEST $name starting"
+    passed="^TEST $name PASS"
   elif [[ "$build" == mmu_* ]]; then
     timeout "$limit" "$sim_mmu_run" "$log" clb_mmu_tb "$name" "$seed" 0 rtl/clb_mmu.f:dv/mmu/clb_mmu_tb.f \
       "${params[@]}"
@@ -110,24 +128,32 @@ run_row() {
   echo "RESULT $id $verdict $test: $file:$at, $detail"
 }
 export -f run_row apply_fault
-export root out limit sim_run sim_mmu_run sim_unit
+export root out limit sim_run sim_mmu_run sim_hn_run sim_unit
 export large_s="${large[*]}" small_s="${small[*]}" mmu_large_s="${mmu_large[*]}" mmu_small_s="${mmu_small[*]}"
+export hn_large_s="${hn_large[*]}" hn_small_s="${hn_small[*]}"
 
 # Run rows in parallel
 run_rows() {
   while IFS= read -r row; do printf '%s\0' "$row"; done |
-    xargs -0 -P "$jobs" -I{} bash -c 'large=($large_s); small=($small_s); mmu_large=($mmu_large_s); mmu_small=($mmu_small_s); IFS=$'"'\t'"' read -r -a f <<< "$1"; run_row "${f[@]}"' _ {}
+    xargs -0 -P "$jobs" -I{} bash -c 'large=($large_s); small=($small_s); mmu_large=($mmu_large_s); mmu_small=($mmu_small_s); hn_large=($hn_large_s); hn_small=($hn_small_s); IFS=$'"'\t'"' read -r -a f <<< "$1"; run_row "${f[@]}"' _ {}
+}
+
+# Rows of the units that have joined
+rows_of_units() {
+  grep -v '^#' "$table" | awk -F'\t' -v units="${MUT_UNITS:-}" '
+    BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep[list[i]] = 1 }
+    n == 0 || ($2 in keep)'
 }
 
 # Check that every test passes without a fault
-echo "mutants: $(grep -vc '^#' "$table") rows, $jobs jobs, timeout ${limit}s, output $out"
-tests=$(grep -v '^#' "$table" | cut -f7 | sort -u)
+echo "mutants: $(rows_of_units | wc -l) of $(grep -vc '^#' "$table") rows, $jobs jobs, timeout ${limit}s, output $out"
+tests=$(rows_of_units | cut -f7 | sort -u)
 base=$(echo "$tests" | awk '{ printf "base%d\t-\t-\t-\t-\t-\t%s\t-\t-\n", NR, $0 }' | run_rows)
 echo "$base" | awk '{ print "baseline", $4, $5, $6, ($3 == "survived") ? "passes" : "FAILS " $3 }' | sed 's/: / /'
 broken=$(echo "$base" | awk '$3 != "survived" { print $4, $5, $6 }' | sed 's/:$//')
 
 # Run the mutants
-results=$(grep -v '^#' "$table" | run_rows)
+results=$(rows_of_units | run_rows)
 while read -r test; do
   [ -z "$test" ] && continue
   results=$(echo "$results" | awk -v t="$test" '
