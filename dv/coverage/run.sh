@@ -55,8 +55,9 @@ if [ "${COVERAGE_ALL:-0}" != "1" ]; then
     echo "coverage: $(printf '%s\n' "$runs" | wc -l) of $listed listed runs (first seed of each test and build, no perf_ or mmu_perf_ tests)"
 fi
 
-# Sort each run into measured (RUN), named in skip.txt (SKIP), or of a build or test not selected
-# (NOTRUN). TESTS, a regular expression on test names, selects tests while working on coverage.
+# Sort each run into measured (RUN), named in skip.txt (SKIP), of the home node (HOME), or of a
+# build or test not selected (NOTRUN). The home node has no coverage build yet, so its runs are left
+# to make test. TESTS, a regular expression on test names, selects tests while working on coverage.
 sorted=$(printf '%s\n' "$runs" | awk -v builds=" $builds " -v tests="${TESTS:-}" '
   BEGIN {
     while ((getline line < "dv/coverage/skip.txt") > 0) {
@@ -68,6 +69,7 @@ sorted=$(printf '%s\n' "$runs" | awk -v builds=" $builds " -v tests="${TESTS:-}"
     base = $2
     sub(/\+.*/, "", base)
     if ($1 in skip) kind = "SKIP"
+    else if (base ~ /^hn_/) kind = "HOME"
     else if (index(builds, " " base " ") == 0 || (tests != "" && $1 !~ tests)) kind = "NOTRUN"
     else kind = "RUN"
     print kind, $0
@@ -187,11 +189,14 @@ results=$(printf '%s\n' "$sorted" | awk '$1 == "RUN" {$1 = ""; sub(/^ /, ""); pr
 
 # Judge against the expected outcome, as make test does
 notrun=0
+home=0
 while read -r kind test build seed expect reason; do
   got=$(echo "$results" | awk -v t="$test" -v b="$build" -v s="$seed" '$2==t && $3==b && $4==s {print $5}')
   if [ "$kind" = "NOTRUN" ]; then
     notrun=$((notrun + 1))
     status=1
+  elif [ "$kind" = "HOME" ]; then
+    home=$((home + 1))
   elif [ "$kind" = "SKIP" ]; then
     echo "SKIPPED $test $build $seed, named in dv/coverage/skip.txt:" \
       "$(printf '%s\n' "$skips" | awk -v t="$test" '$1 == t {$1 = ""; sub(/^ +/, ""); print; exit}')"
@@ -210,6 +215,9 @@ while read -r kind test build seed expect reason; do
     status=1
   fi
 done <<<"$sorted"
+if [ $home -gt 0 ]; then
+  echo "LEFT $home home node runs to make test, which runs them in the simulator without coverage"
+fi
 if [ $notrun -gt 0 ]; then
   echo "NOT RUN $notrun runs, because their builds are not in BUILDS or their tests not in TESTS"
 fi
