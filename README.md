@@ -9,7 +9,9 @@ chain order.
 
 The repository also holds the system MMU that translates the media masters' addresses in two stages
 before they reach the bridge. It is a second top level, `clb_mmu_top`, with its own file list, and
-it can be used without the bridge (see [System MMU](#system-mmu)).
+it can be used without the bridge (see [System MMU](#system-mmu)). A third top level,
+`clb_hn_top`, is a directory home node with a snoop filter that the bridge can connect to port to
+port, and it can also be used alone (see [Directory home node](#directory-home-node)).
 
 ```
             AXI4 slave                                             coherent link
@@ -108,14 +110,73 @@ its six properties in `make formal`, its own mutants, and a reduced build that `
 `make eq` proves equal to its RTL and `make gls` runs at gate level. Its large build is synthesized
 and timed by `make synth`.
 
+## Directory home node
+
+```
+   I/O ports (bridge link, slave side)                     cache ports (cache link)
+ TXREQ TXDAT TXRSP ─►┌──────────────┐            ┌───────────────┐◄─ TXREQ TXDAT TXRSP
+   RXRSP x2, RXDAT ◄─│clb_hn_io_port│            │clb_hn_cpu_port│─► RXRSP RXDAT RXSNP
+                     └──┬────────┬──┘            └──┬──────┬─────┘
+              requests  │        │ data   requests  │      │ data, snoop responses
+                        ▼        ▼                  ▼      ▼
+            ┌──────────────┐  ┌────────────┐  ┌─────────────┐
+            │clb_hn_ingress│  │clb_hn_dbuf │  │ clb_hn_snp  │─► snoops
+            │ free, parked │  │ line per   │  └─────────────┘
+            └──────┬───────┘  │ tracker    │         ▲ done
+                   ▼          └─────┬──────┘         │
+   ┌─────────┐  ┌───────────┐ plans ┌────────────┐───┘  ┌────────────┐
+   │clb_hn_sf│◄►│clb_hn_pipe│──────►│ clb_hn_trk │─────►│ clb_hn_rsp │─► responses, data
+   │ ways    │  │ RD TC DEC │ links │ line CAM,  │      └────────────┘
+   └─────────┘  │ WR        │       │ age picks  │─────►┌────────────┐ AR AW W ─► memory
+                └───────────┘       └────────────┘      │ clb_hn_mem │◄─ R B
+   APB ──► clb_hn_regs (status, error record, counters) ──► o_irq   └────────────┘
+```
+
+The directory home node is the point of coherence between memory and the agents that share it: CPU
+clusters on cache ports, whose lines it tracks in an inclusive snoop filter, and I/O-coherent
+requesters such as the bridge on I/O ports, which speak the bridge's coherent link exactly, so
+`clb_top` connects to it port to port. It is a third top level, `clb_hn_top`, with its own file list
+`rtl/clb_hn.f`, and it can be used without the bridge or the MMU.
+
+| Feature | Large build | Small build |
+|---|---|---|
+| Link and memory data width | 256 bits | 128 bits |
+| I/O ports, cache ports | 2, 4 | 1, 2 |
+| Home trackers, of which kept for evictions | 128, 8 | 64, 4 |
+| Snoop filter, sets x ways (one fakeram7_2048x39 per way) | 2048 x 8 | 2048 x 4 |
+
+- Cache states I, SC, UC and UD, with ReadShared, ReadUnique, CleanUnique, WriteBack (with cancelled
+  data) and Evict from the caches, and SnpOnce, SnpShared and SnpUnique to them.
+- I/O ReadOnce, ReadNoSnoop, WriteUniqueFull, WriteUniquePtl (merged over returned dirty data) and
+  WriteNoSnoop, with CompAck, on the bridge's link.
+- A coherence pipeline (read, compare, decision, write) that takes one request a cycle in acceptance
+  order, with the set and line hazards, per-line chains in lookup order and victim choice that skips
+  ways held by live trackers. Evictions take any free tracker, and a request that finds no usable way
+  or no eviction tracker parks and re-enters ahead of new requests.
+- No Retry. A request waits at its port queue for a tracker, held back by link credits, so two
+  requesters whose write chains cross cannot deadlock.
+- One 64-byte line per memory burst, with AxID the tracker and AxUSER carrying the source, master and
+  content-protection tag.
+- APB4 registers with a sweep status, per-port protocol error bits, an error record with interrupt and
+  event counters.
+
+The home node is specified in [doc/hn.rst](doc/hn.rst), software sees its registers through
+[include/clb_hn_regs.h](include/clb_hn_regs.h), and its review findings are in the design review
+table. Its testbench, reference model and behavioural caches are described in
+[dv/hn/README.rst](dv/hn/README.rst). Its coherence protocol is model-checked by `make model`.
+
+This is the first version of the home node. Every unit of its plan is in the RTL and its main paths
+run end to end in both builds, but its coverage, proofs, synthesis and layout are not done yet, and
+some figures are missed (see [Known issues](#known-issues)).
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| rtl/ | the design, with the file lists `rtl/clb.f` (bridge) and `rtl/clb_mmu.f` (system MMU) |
+| rtl/ | the design, with the file lists `rtl/clb.f` (bridge), `rtl/clb_mmu.f` (system MMU) and `rtl/clb_hn.f` (home node) |
 | dv/ | testbenches, reference models, SVA checker, coverage flow, gate-level checks, mutant tables and test lists (`dv/tests/cases/`) |
 | formal/ | formal checks of the bridge at the formal size |
-| model/ | protocol models of the write chains |
+| model/ | protocol models of the bridge's write chains and of the home node's coherence protocol and pipeline |
 | doc/ | specifications, design review and test plan |
 | include/ | C register headers |
 | syn/ | synthesis constraints and layout settings |
@@ -131,12 +192,12 @@ make lint test elab coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator (`-Wall`) and slang on both builds of both tops |
-| `make test` | the write tracker's and the walker's own testbenches, and every top-level test of `dv/tests/cases/` in the simulator, in both builds of both tops, with the SVA checkers of both tops bound |
-| `make elab` | checks the elaborated design of both tops for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | the testbenches of both tops in Verilator, with line and branch coverage of each top's RTL and the cover points of the test plan, on the first listed seed of each test and build |
-| `make formal` | SymbiYosys proofs of the six properties of each top, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)) |
-| `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge) and `dv/mutants/mmu_mutants.tsv` (MMU) in a copy of the RTL and checks that its test fails |
+| `make lint` | Verilator (`-Wall`) and slang on both builds of the three tops |
+| `make test` | the write tracker's, the walker's and the home node data buffer's own testbenches, and every top-level test of `dv/tests/cases/` in the simulator, in both builds of the three tops, with the SVA checkers of the three tops bound |
+| `make elab` | checks the elaborated design of the three tops for latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | the testbenches of the bridge and the MMU in Verilator, with line and branch coverage of each top's RTL and the cover points of the test plan, on the first listed seed of each test and build (the home node has no coverage run yet) |
+| `make formal` | SymbiYosys proofs of the six properties of the bridge and the MMU, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)); the home node has no proofs yet |
+| `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge), `dv/mutants/mmu_mutants.tsv` (MMU) and the home node units of `dv/mutants/hn_mutants.tsv` named in the Makefile's `HN_MUT_UNITS` in a copy of the RTL and checks that its test fails |
 
 `.ci/run` installs what these need and runs the same command. On a clean clone of this version with
 an empty HOME, it passed in 24 min 57 s on this 8-core machine, using 104 minutes of CPU time, and in
@@ -167,9 +228,10 @@ runs every listed seed in `make test`. Set `COVERAGE_ALL=1` to measure coverage 
 run. The longest single runs of CI are `cov_fault_count_saturate` in coverage, about 8 minutes per
 build, because its 65,000 failing lines make the testbench slow in Verilator.
 
-Outside CI, `make synth` synthesizes the large builds of both tops at the ASAP7 slow corner, `make pnr`
-lays out the reduced builds of both tops, `make eq` proves each routed netlist equal to its RTL,
-`make gls` runs the gate-level checks of both, and `make model` runs the protocol models. The targets
+Outside CI, `make synth` synthesizes the large builds of the bridge and the MMU at the ASAP7 slow
+corner, `make pnr` lays out their reduced builds, `make eq` proves each routed netlist equal to its
+RTL, `make gls` runs the gate-level checks of both, and `make model` runs the protocol models of the
+bridge and the home node. The home node is not yet synthesized or laid out. The targets
 `pnr-bridge`, `pnr-mmu`, `eq-bridge`, `eq-mmu`, `gls-bridge` and `gls-mmu` run one top. The tools behind each target
 are listed in `tools/README.rst`.
 
@@ -217,6 +279,25 @@ Bandwidth is counted from the first to the last data beat, so the cold-start wal
 beat are outside it. Counted from the first request, the figures are 95.2% to 95.7% (one context),
 93.0% to 94.4% (one context per stream) and 90.3% to 90.8% (write). The plan's read conditions do not
 say how many contexts the eight streams use, so both cases are measured.
+
+### Directory home node
+
+| Figure | Target | Measured | Conditions | Target of make |
+|---|---|---|---|---|
+| ReadOnce that misses, request flit to memory ARVALID | at most 8 cycles | 6 (large), 6 (small) | zero load (`hn_perf_latency`) | `make test` |
+| WriteUniqueFull that misses, request flit to WriteGrant | at most 8 cycles | 6 (large), 6 (small) | zero load (`hn_perf_latency`) | `make test` |
+| ReadShared on a unique holder, request flit to snoop flit | at most 8 cycles | 7 (large), 7 (small) | zero load (`hn_perf_latency`) | `make test` |
+| Memory RLAST to the requester's last data flit | at most 6 cycles | 6 (large), 8 (small, missed) | zero load, credits available (`hn_h4_rlast_to_last_flit`) | `make test` |
+| Allocating cache misses into full sets | at least 90% of one read every 4 cycles over four caches | 77.8% (missed), longest wait 1,562 cycles | large build, 16 warm sets, every victim dirty, memory read latency 60 to 140 and write response 20 to 60 (`hn_h3_full_sets_dirty_victims`) | `make test` |
+| Bridge in front, reads | 95% of peak | 100.0% | `clb_top` large on one I/O port, 8 IDs, aligned INCR16, memory read latency 60 to 140, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_read_bw`) | `make test` |
+| Bridge in front, ordered writes | 90% of peak | 100.0% | one ID in strong mode, the home's own grants, memory write response 20 to 60, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_write_bw`) | `make test` |
+| Bridge in front, full duplex | 90% each way | reads 83.6%, writes 82.1% (missed) | the bridge's duplex traffic, the same latencies (`hn_chain_perf_duplex`) | `make test` |
+| Ingress | one request a cycle over all ports | not measured yet | | |
+| Mutants killed | 28 of 30, at most 2 waived | 21 of the 21 rows of the eight units that have joined, none waived; the 9 rows of `clb_hn_ingress`, `clb_hn_pipe` and `clb_hn_mem`, run by the same script outside CI, gave 6 killed and 3 survivors (missed) | `dv/mutants/hn_mutants.tsv`, units in the Makefile's `HN_MUT_UNITS` | `make mutants` |
+
+The bridge-in-front windows are shorter than the bridge's own runs, to keep CI within its time. The
+home node's tests cost about 25 CPU-minutes in the simulator, most of it in the large build, whose
+2,048-cycle snoop filter sweep alone takes 10 to 15 s of every run.
 
 ### Formal checks
 
@@ -300,14 +381,57 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 | Synthesized and routed netlists in the simulator | pass | `mmu_smoke` and `mmu_rand_nested` pass on both | `make gls` |
 | Control outputs after reset, from X | all known | all 15 known from the third clock edge of reset | `make gls` |
 
-`make model` runs eight protocol model checks, and all eight give their expected result: the message
-model (with two and with four home trackers) and the cycle model pass, and each variant that drops one
-ordering rule fails. The cycle model covers the write tracker pipeline only, so the read hazard and
-pending reads are not in it, and neither are the turns of CompAcks and failing lines. The eight
-checks were run again on the current RTL, with four threads, and took under eight minutes.
+`make model` runs 19 protocol model checks, and all 19 gave their expected result in one run of
+18 min 49 s with four threads on a machine shared with other builds.
+
+- The bridge's eight: the message model (with two and with four home trackers) and the cycle model
+  pass, and each variant that drops one ordering rule fails. The cycle model covers the write tracker
+  pipeline only, so the read hazard and pending reads are not in it, and neither are the turns of
+  CompAcks and failing lines. Its check `wrpipe` is close to the five-minute limit: it passed in
+  277 s, and in an earlier run on the loaded machine it was cut off at 300 s.
+- The home node's eleven: the message model (two caches and an I/O requester, a separate ReadOnce
+  run, and two I/O requesters whose write chains cross) and the cycle model of the coherence pipeline
+  pass, and the eight variants that drop a rule fail (a CleanUnique whose copy is dropped, an Evict
+  from a cache that a snoop removed, a home that retries crossing chains, and a pipeline without its
+  set hazard, line hazard, forward of an ending tracker or exclusion of recorded ways). Each home
+  node check took at most 103 s. The specification's section "Protocol models" says what each model
+  leaves out and which test covers each counterexample.
 
 ## Known issues
 
+- The home node misses its budget for allocating cache misses into full sets: 77.8% of the offered
+  rate against 90% in the large build, with 260 of 600 reads parked and one read waiting 1,562 cycles
+  against the test's bound of 1,000. The small build, offered half the rate, has one wait of 1,115
+  cycles (`hn_h3_full_sets_dirty_victims`, `known-fail` in both builds).
+- In the home node's small build, memory RLAST to the requester's last data flit takes 8 cycles
+  against 6, because a line has four beats at DATA_W 128 (`hn_h4_rlast_to_last_flit`, `known-fail`).
+  The large build takes 6.
+- With the bridge in front in full duplex, the home node reaches 83.6% of peak on reads and 82.1% on
+  writes against 90% each way (`hn_chain_perf_duplex`, `known-fail`). The bridge's read and write
+  bursts fall in the same snoop filter sets, and the set hazard holds back every later request of a
+  set until the older one has passed its write stage. A hashed set index is the likely fix, but it
+  changes the specification and needs the cycle model run again.
+- A snoop filter eviction writes its dirty data to memory with AWUSER {1, 0, 0} and AWPROT 0, because
+  the filter keeps neither the line's tag nor its security, so the memory-side encryption engine sees
+  tag 0 for those writes. The specification states it. Carrying the tag and the non-secure bit with
+  the snoop data would remove it.
+- Each source of the home node's error record reports one error a cycle (every port, the trackers and
+  the snoop unit). Other unexpected flits of that cycle are dropped without setting their port's
+  sticky STATUS bit.
+- Requests hold at most NUM_HT - NUM_EVT - 1 home trackers (119 in the large build), one fewer than
+  the NUM_EVT reserve alone would leave, because an eviction tracker taken in the same cycle cannot
+  gate the port queues in time.
+- Three home node mutants survive their tests, so the shares of their units are not yet in
+  `make mutants`: N07 in `clb_hn_ingress` (a wake of a request inserted into the last slot of a full
+  parked list, which no test reaches), N14 in `clb_hn_pipe` (a victim choice that ignores the
+  replacement pointer's range, which needs a test that controls the pointer) and N25 in `clb_hn_mem`
+  (a write request taken while the AW register is full, which needs AWREADY held low for longer
+  than any test holds it). The other 21 rows run in `make mutants`.
+- The home node has no line or branch coverage run, no formal proofs, no synthesis and no layout yet.
+  The ingress rate of one request a cycle is not measured by a test. The home node's tests inject no
+  data flit beyond a line, predict PARK_COUNT only in `hn_cex_victim_recorded`, and check
+  SF_EVICT_COUNT within a range, because a tracker reused on the same line can hide an eviction at
+  the ports. The chain test with the bridge in front has no reset in mid-traffic.
 - In strong mode a read held on an older write keeps its read tracker until that write is done. A
   master whose W data depends on a read that reaches the port behind more held reads than there are
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
