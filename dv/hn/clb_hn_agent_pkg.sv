@@ -167,6 +167,7 @@ package clb_hn_agent_pkg;
     int      wr_min;
     int      wr_max;
     bit      interleave;
+    bit      aw_hold;
 
     typedef struct {
       line_t  data;
@@ -210,6 +211,7 @@ package clb_hn_agent_pkg;
       wr_min = 2;
       wr_max = 10;
       interleave = 1;
+      aw_hold = 0;
       reset();
     endfunction
 
@@ -314,7 +316,8 @@ package clb_hn_agent_pkg;
 
     function void step();
       arready = bp.ready();
-      awready = bp.ready();
+      // Draw the ready even while AWREADY is held, so that the random sequence does not change
+      awready = bp.ready() && !aw_hold;
       wready = bp.ready();
 
       // R keeps a beat until it is taken, and switches bursts between beats when interleaving

@@ -399,6 +399,7 @@ module clb_hn_tb
   `include "clb_hn_tests.svh"
   `include "clb_hn_tests_review.svh"
   `include "clb_hn_tests_cex.svh"
+  `include "clb_hn_tests_mut.svh"
 
   // Watchdog
   always @(posedge clk) begin
@@ -433,6 +434,7 @@ module clb_hn_tb
     run_test(test_name, found);
     if (!found) run_review_test(test_name, found);
     if (!found) run_cex_test(test_name, found);
+    if (!found) run_mut_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
