@@ -103,8 +103,9 @@ elab-hn:
 	@echo "elab: home node small build"
 	$(HN_ELAB_CMD) $(HN_SMALL)
 
-# Home node units whose mutants run: a unit joins once every row of its share is caught
-HN_MUT_UNITS := clb_hn_io_port clb_hn_cpu_port clb_hn_sf clb_hn_trk clb_hn_snp clb_hn_dbuf clb_hn_rsp clb_hn_regs
+# Home node units whose mutants run: a unit joins once every row of its share is caught or waived
+HN_MUT_UNITS := clb_hn_io_port clb_hn_cpu_port clb_hn_ingress clb_hn_sf clb_hn_pipe clb_hn_trk clb_hn_snp clb_hn_dbuf clb_hn_mem \
+  clb_hn_rsp clb_hn_regs
 
 # Plant each deliberate test bug of the three tops in a copy of the RTL and run its test
 mutants:

@@ -197,7 +197,7 @@ make lint test elab coverage formal mutants
 | `make elab` | checks the elaborated design of the three tops for latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | the testbenches of the bridge and the MMU in Verilator, with line and branch coverage of each top's RTL and the cover points of the test plan, on the first listed seed of each test and build (the home node has no coverage run yet) |
 | `make formal` | SymbiYosys proofs of the six properties of the bridge and the MMU, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)); the home node has no proofs yet |
-| `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge), `dv/mutants/mmu_mutants.tsv` (MMU) and the home node units of `dv/mutants/hn_mutants.tsv` named in the Makefile's `HN_MUT_UNITS` in a copy of the RTL and checks that its test fails |
+| `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge), `dv/mutants/mmu_mutants.tsv` (MMU) and `dv/mutants/hn_mutants.tsv` (home node) in a copy of the RTL and checks that its test fails |
 
 `.ci/run` installs what these need and runs the same command. On a clean clone of this version with
 an empty HOME, it passed in 24 min 57 s on this 8-core machine, using 104 minutes of CPU time, and in
@@ -293,7 +293,7 @@ say how many contexts the eight streams use, so both cases are measured.
 | Bridge in front, ordered writes | 90% of peak | 100.0% | one ID in strong mode, the home's own grants, memory write response 20 to 60, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_write_bw`) | `make test` |
 | Bridge in front, full duplex | 90% each way | reads 83.6%, writes 82.1% (missed) | the bridge's duplex traffic, the same latencies (`hn_chain_perf_duplex`) | `make test` |
 | Ingress | one request a cycle over all ports | not measured yet | | |
-| Mutants killed | 28 of 30, at most 2 waived | 21 of the 21 rows of the eight units that have joined, none waived; the 9 rows of `clb_hn_ingress`, `clb_hn_pipe` and `clb_hn_mem`, run by the same script outside CI, gave 6 killed and 3 survivors (missed) | `dv/mutants/hn_mutants.tsv`, units in the Makefile's `HN_MUT_UNITS` | `make mutants` |
+| Mutants killed | 28 of 30, at most 2 waived | 29 killed, 1 waived with its reason | `dv/mutants/hn_mutants.tsv`, `dv/mutants/hn_waivers.tsv` | `make mutants` |
 
 The bridge-in-front windows are shorter than the bridge's own runs, to keep CI within its time. The
 home node's tests cost about 25 CPU-minutes in the simulator, most of it in the large build, whose
@@ -421,12 +421,6 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 - Requests hold at most NUM_HT - NUM_EVT - 1 home trackers (119 in the large build), one fewer than
   the NUM_EVT reserve alone would leave, because an eviction tracker taken in the same cycle cannot
   gate the port queues in time.
-- Three home node mutants survive their tests, so the shares of their units are not yet in
-  `make mutants`: N07 in `clb_hn_ingress` (a wake of a request inserted into the last slot of a full
-  parked list, which no test reaches), N14 in `clb_hn_pipe` (a victim choice that ignores the
-  replacement pointer's range, which needs a test that controls the pointer) and N25 in `clb_hn_mem`
-  (a write request taken while the AW register is full, which needs AWREADY held low for longer
-  than any test holds it). The other 21 rows run in `make mutants`.
 - The home node has no line or branch coverage run, no formal proofs, no synthesis and no layout yet.
   The ingress rate of one request a cycle is not measured by a test. The home node's tests inject no
   data flit beyond a line, predict PARK_COUNT only in `hn_cex_victim_recorded`, and check
