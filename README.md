@@ -207,6 +207,14 @@ its first 25 minutes. Both times are therefore on the high side. In the 8-core r
 `make formal` took 5 min 41 s with its four jobs. The version before the MMU's coverage and proofs
 were added took 38 min 36 s on eight cores.
 
+With the home node added, `.ci/run` was started on two clean clones with an empty HOME that overlapped,
+one pinned to six cores (`taskset -c 2-7`) and one to two (`taskset -c 0,1`, on the version before
+the last four home node tests and nine mutant rows). The six-core run passed lint, test, elab and coverage in about 40 minutes and was in `make formal`, whose proofs were passing, 51 minutes after its start when this version was made. The two-core run passed lint, test and
+elab in about 36 minutes and was still in `make coverage` 73 minutes after its start when this
+version was made, so its total was not measured. The home node adds about 16 CPU-minutes of tests
+and about 20 of mutants to the 56 min 22 s above, so the two-core total is likely above the 100
+minutes within which CI must finish (see [Known issues](#known-issues)).
+
 Three changes keep that time down:
 
 - When `make test` and `make coverage` run in one make call, as in CI, `make test` leaves to
@@ -421,6 +429,10 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 - Requests hold at most NUM_HT - NUM_EVT - 1 home trackers (119 in the large build), one fewer than
   the NUM_EVT reserve alone would leave, because an eviction tracker taken in the same cycle cannot
   gate the port queues in time.
+- The two-core time of CI with the home node was not measured to the end, and it is likely above
+  the 100 minutes within which CI must finish. The home node's mutants that end on the testbench's
+  watchdog (60,000 cycles) and its large-build runs, each of which spends 10 to 15 s on the snoop
+  filter sweep, are the largest items to trim.
 - The home node has no line or branch coverage run, no formal proofs, no synthesis and no layout yet.
   The ingress rate of one request a cycle is not measured by a test. The home node's tests inject no
   data flit beyond a line, predict PARK_COUNT only in `hn_cex_victim_recorded`, and check
