@@ -4,6 +4,7 @@
 coverage_off -file "*dv/tb/clb_tb.sv"
 coverage_off -file "*dv/tb/clb_tests*.svh"
 coverage_off -file "*dv/tb/clb_scoreboard.svh"
+coverage_off -file "*dv/tb/clb_tb_tasks.svh"
 coverage_off -file "*dv/tb/clb_ref_model.sv"
 coverage_off -file "*dv/tb/clb_axi_master.sv"
 coverage_off -file "*dv/tb/clb_apb_master.sv"
