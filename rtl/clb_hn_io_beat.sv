@@ -38,16 +38,16 @@ module clb_hn_io_beat
   logic [HT_W-1:0]       htid;
   logic                  final_beat;
   logic                  id_ok;
-  logic                  beyond;
+  logic                  line_done;
   logic                  in_order;
   logic                  last_ok;
 
   assign htid       = i_id[HT_W-1:0];
   assign final_beat = (i_beat == BEAT_NUM_W'(BEATS - 1));
 
-  // Check the tracker waits for this line, and that its line is not complete yet
-  assign id_ok  = (32'(i_id) < NUM_HT) && i_open[htid];
-  assign beyond = seen_r[htid];
+  // Check the tracker still waits for its line
+  assign line_done = seen_r[htid];
+  assign id_ok     = (32'(i_id) < NUM_HT) && i_open[htid] && !line_done;
 
   // Check the beat continues the open line or starts a new one
   assign in_order = line_open_r ? ((i_beat == next_beat_r) && (htid == line_htid_r)) : (i_beat == '0);
@@ -61,7 +61,7 @@ module clb_hn_io_beat
     if (i_valid) begin
       if (!id_ok) begin
         o_err_kind = ERR_BAD_ID;
-      end else if (beyond || !in_order || !last_ok) begin
+      end else if (!in_order || !last_ok) begin
         o_err_kind = ERR_DATA_BEYOND;
       end else begin
         o_accept = 1'b1;
@@ -112,8 +112,10 @@ module clb_hn_io_beat
   beat_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(next_beat_r) < BEATS);
   after_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && seen_r[htid]) |-> (o_err_kind == ERR_BAD_ID));
+  beyond_waits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && (32'(i_id) < NUM_HT) && i_open[htid] && seen_r[htid]) |-> (o_err_kind == ERR_DATA_BEYOND));
+    (o_err_kind == ERR_DATA_BEYOND) |-> (i_open[htid] && !seen_r[htid] && (!in_order || !last_ok)));
   open_line_waits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_accept && !i_last) |=> line_open_r);
 `endif
