@@ -189,7 +189,7 @@ module clb_link
     end
   end
 
-  assign o_txreq_valid = txreq_valid_r;
+  assign o_txreq_valid = i_rst_n && txreq_valid_r;
   assign o_txreq       = txreq_r;
 
   // Hold one write line and walk its beats
@@ -249,7 +249,7 @@ module clb_link
     end
   end
 
-  assign o_txdat_valid = txdat_valid_r;
+  assign o_txdat_valid = i_rst_n && txdat_valid_r;
   assign o_txdat       = txdat_r;
   assign o_txdat_data  = txdat_data_r;
   assign o_txdat_be    = txdat_be_r;
@@ -280,7 +280,7 @@ module clb_link
     end
   end
 
-  assign o_txrsp_valid = txrsp_valid_r;
+  assign o_txrsp_valid = i_rst_n && txrsp_valid_r;
   assign o_txrsp       = txrsp_r;
 
   // Decode responses

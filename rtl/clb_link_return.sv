@@ -34,7 +34,7 @@ module clb_link_return #(
     end
   end
 
-  assign o_lcrd = lcrd_r;
+  assign o_lcrd = i_rst_n && lcrd_r;
 
 `ifndef SYNTHESIS
   owed_bound_a :
