@@ -377,7 +377,7 @@ module clb_hn_cpu_port
     end
   end
 
-  assign o_rxrsp_valid = rxrsp_valid_r;
+  assign o_rxrsp_valid = i_rst_n && rxrsp_valid_r;
   assign o_rxrsp       = rxrsp_r;
 
   // Read data
@@ -406,7 +406,7 @@ module clb_hn_cpu_port
     end
   end
 
-  assign o_rxdat_valid = rxdat_valid_r;
+  assign o_rxdat_valid = i_rst_n && rxdat_valid_r;
   assign o_rxdat       = rxdat_r;
   assign o_rxdat_data  = rxdat_data_r;
 
@@ -435,7 +435,7 @@ module clb_hn_cpu_port
     end
   end
 
-  assign o_rxsnp_valid = rxsnp_valid_r;
+  assign o_rxsnp_valid = i_rst_n && rxsnp_valid_r;
   assign o_rxsnp       = rxsnp_r;
 
 `ifndef SYNTHESIS

@@ -50,7 +50,7 @@ module clb_hn_io_credit #(
   end
 
   assign o_have = (given_r != '0);
-  assign o_lcrd = lcrd_r;
+  assign o_lcrd = i_rst_n && lcrd_r;
 
 `ifndef SYNTHESIS
   owed_bound_a :

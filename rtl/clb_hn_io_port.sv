@@ -344,7 +344,7 @@ module clb_hn_io_port
     end
   end
 
-  assign o_rxrsp_valid = rxrsp_valid_r;
+  assign o_rxrsp_valid = {RSP_LANES{i_rst_n}} & rxrsp_valid_r;
   assign o_rxrsp       = rxrsp_r;
 
   // Read data
@@ -373,7 +373,7 @@ module clb_hn_io_port
     end
   end
 
-  assign o_rxdat_valid = rxdat_valid_r;
+  assign o_rxdat_valid = i_rst_n && rxdat_valid_r;
   assign o_rxdat       = rxdat_r;
   assign o_rxdat_data  = rxdat_data_r;
 
