@@ -1,8 +1,9 @@
-// Known control outputs after reset
+// Known control outputs after reset, and low ones in reset
 
 module clb_x_check #(
   parameter int WIDTH = 1,
-  parameter int SETTLE_CYCLES = 2
+  parameter int SETTLE_CYCLES = 2,
+  parameter logic [WIDTH-1:0] LOW_MASK = '0
 ) (
   input logic             i_clk,
   input logic             i_rst_n,
@@ -37,5 +38,10 @@ module clb_x_check #(
   control_known_a :
   assert property (@(posedge i_clk) armed |-> !$isunknown(i_control))
   else $error("x check: control outputs unknown: %b", $sampled(i_control));
+
+  // Check the outputs under LOW_MASK low in every reset cycle, the first included
+  control_low_a :
+  assert property (@(posedge i_clk) (i_rst_n === 1'b0) |-> ((i_control & LOW_MASK) === '0))
+  else $error("x check: control outputs not low in reset: %b", $sampled(i_control & LOW_MASK));
 
 endmodule

@@ -296,14 +296,12 @@ module clb_hn_tb
            |cpu_txrsp_lcrd;
   endfunction
 
-  // Outputs low during reset, from its second cycle on
-  logic rst_seen = 1'b0;
-
+  // Check outputs low in every reset cycle, the first included, where an unknown value fails too
   always @(posedge clk) begin
-    rst_seen <= !rst_n;
-    if (!rst_n && rst_seen && env_ready) begin
-      if (|io_rxrsp_valid || |io_rxdat_valid || |cpu_rxrsp_valid || |cpu_rxdat_valid || |cpu_rxsnp_valid ||
-          any_home_credit() || m_awvalid || m_wvalid || m_arvalid || m_rready || m_bready || pready)
+    if (!rst_n && env_ready) begin
+      if ({io_rxrsp_valid, io_rxdat_valid, cpu_rxrsp_valid, cpu_rxdat_valid, cpu_rxsnp_valid} !== '0 ||
+          {io_txreq_lcrd, io_txdat_lcrd, io_txrsp_lcrd, cpu_txreq_lcrd, cpu_txdat_lcrd, cpu_txrsp_lcrd} !== '0 ||
+          {m_awvalid, m_wvalid, m_arvalid, m_rready, m_bready, pready} !== '0)
         tb_error("a valid, credit or ready output of the home is high during reset");
     end
   end

@@ -248,14 +248,16 @@ module clb_hn_top_sva
       else $error("partner hands out more than %0d %s credits", LCRD_MAX, chan_name(k, 0));
   end
 
-  // Nothing in reset, from either side, once a reset edge has passed
-  reset_home_a : assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |->
-    !home_active && !o_m_bready && !o_m_rready)
+  // Home outputs quiet in every reset cycle, the first included
+  reset_home_a : assert property (@(posedge i_clk) !i_rst_n |-> !home_active && !o_m_bready && !o_m_rready)
     else $error("home hands out a credit, sends a flit or drives memory while in reset");
+  reset_apb_a : assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
+    else $error("PREADY high while the home is in reset");
+
+  // Partners quiet once a reset edge has passed. The testbench partners clear their outputs at the
+  // first reset edge, so they can still drive in the first reset cycle.
   reset_partner_a : assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |-> !partner_active)
     else $error("a partner sends a flit or a credit while the home is in reset");
-  reset_apb_a : assert property (@(posedge i_clk) (!i_rst_n ##1 !i_rst_n) |-> !o_pready)
-    else $error("PREADY high while the home is in reset");
 
   // Nothing until the snoop filter sweep ends
   sweep_time_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) (awake_r < SF_SETS) |-> !home_active)

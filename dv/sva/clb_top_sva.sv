@@ -26,6 +26,7 @@ module clb_top_sva
   input logic [BURST_W-1:0]     i_awburst,
   input logic [PROT_W-1:0]      i_awprot,
   input logic [USER_W-1:0]      i_awuser,
+  input logic                   o_wready,
   input logic                   o_bvalid,
   input logic                   i_bready,
   input logic [ID_W-1:0]        o_bid,
@@ -60,7 +61,9 @@ module clb_top_sva
   input txrsp_t                 o_txrsp,
   input logic                   i_txrsp_lcrd,
   input logic [RSP_LANES-1:0]   i_rxrsp_valid,
-  input rxrsp_t [RSP_LANES-1:0] i_rxrsp
+  input rxrsp_t [RSP_LANES-1:0] i_rxrsp,
+  input logic [RSP_LANES-1:0]   o_rxrsp_lcrd,
+  input logic                   o_rxdat_lcrd
 );
 
   // Register map
@@ -473,6 +476,15 @@ module clb_top_sva
   // CompAck within the bound once Comp and the elders' CompAcks are in
   ack_time_a : assert property (@(posedge i_clk) disable iff (!i_rst_n) !ack_late_r)
     else $error("CompAck later than %0d cycles with credit after Comp and the elders' CompAcks", ACK_BOUND);
+
+  // Quiet ports in every reset cycle, the first included
+  reset_ready_a : assert property (@(posedge i_clk) !i_rst_n |-> !(o_awready || o_wready || o_arready || o_pready))
+    else $error("a ready is high in reset");
+  reset_valid_a : assert property (@(posedge i_clk) !i_rst_n |->
+    !(o_bvalid || o_rvalid || o_txreq_valid || o_txdat_valid || o_txrsp_valid))
+    else $error("BVALID, RVALID or a link valid is high in reset");
+  reset_lcrd_a : assert property (@(posedge i_clk) !i_rst_n |-> (o_rxrsp_lcrd == '0) && !o_rxdat_lcrd)
+    else $error("a link credit is returned in reset");
 
   final $display("[sva] longest CompAck wait with credit: %0d cycles", ack_wait_max);
 

@@ -216,7 +216,6 @@ module clb_home
   int            rx_rsp_crd[RSP_LANES];
   int            rx_dat_crd;
   int            rsp_empty_cycles;
-  int            reset_cycles;
   int            stat_retries;
   int            stat_forced_full;
   int            stat_dual_rsp;
@@ -983,13 +982,9 @@ module clb_home
 
     cycle++;
     if (!i_rst_n) begin
-      // Check the bridge is quiet after the first reset cycle
-      if (reset_cycles > 0) begin
-        if (i_txreq_valid === 1'b1 || i_txdat_valid === 1'b1 || i_txrsp_valid === 1'b1)
-          fail("link valid during reset");
-        if (|i_rxrsp_lcrd === 1'b1 || i_rxdat_lcrd === 1'b1) fail("link credit returned during reset");
-      end
-      reset_cycles++;
+      // Check the bridge is quiet in every reset cycle, the first included
+      if ({i_txreq_valid, i_txdat_valid, i_txrsp_valid} !== 3'b0) fail("link valid during reset");
+      if ({i_rxrsp_lcrd, i_rxdat_lcrd} !== '0) fail("link credit returned during reset");
       reset_state();
       o_txreq_lcrd <= 1'b0;
       o_txdat_lcrd <= 1'b0;
@@ -1001,8 +996,6 @@ module clb_home
       o_rxdat <= '0;
       o_rxdat_data <= '0;
     end else begin
-      reset_cycles = 0;
-
       // Count receive credits of the bridge
       for (int l = 0; l < RSP_LANES; l++) begin
         if (i_rxrsp_lcrd[l] === 1'b1) begin

@@ -1,7 +1,6 @@
 // Port monitors and scoreboard
 
   int     ack_seen;
-  int     reset_edges;
   longint aw_hs_cycles[$];
   longint ar_hs_cycles[$];
   longint w_hs_cycles[$];
@@ -30,20 +29,19 @@
   always @(posedge clk) begin
     model.cycle = cycle;
     if (!rst_n) begin
-      reset_edges++;
-
-      // Outputs stay quiet once reset has been sampled
-      if (reset_edges > 1 && check_reset_outputs) begin
-        if (awready || wready || arready || pready)
+      // Check outputs low in every reset cycle, the first included. Unknown values fail too, as the
+      // power-up state is X in four-state runs and random in the randinit runs.
+      if (check_reset_outputs) begin
+        if ({awready, wready, arready, pready} !== 4'b0)
           tb_error($sformatf("a ready is high in reset (aw %0b w %0b ar %0b p %0b)", awready, wready,
                              arready, pready));
-        if (bvalid || rvalid || txreq_valid || txdat_valid || txrsp_valid)
-          tb_error("a valid is high in reset");
-        if (rxrsp_lcrd != 0 || rxdat_lcrd) tb_error("a link credit is returned in reset");
+        if ({bvalid, rvalid, txreq_valid, txdat_valid, txrsp_valid} !== 5'b0)
+          tb_error($sformatf("a valid is high in reset (b %0b r %0b txreq %0b txdat %0b txrsp %0b)", bvalid,
+                             rvalid, txreq_valid, txdat_valid, txrsp_valid));
+        if ({rxrsp_lcrd, rxdat_lcrd} !== '0)
+          tb_error($sformatf("a link credit is returned in reset (rxrsp %b rxdat %b)", rxrsp_lcrd, rxdat_lcrd));
       end
     end else begin
-      reset_edges = 0;
-
       // Address handshakes, writes first so that a same-cycle write counts as older
       if (awvalid && awready) begin
         aw_hs_cycles.push_back(cycle);
