@@ -24,7 +24,9 @@ module clb_hn_ingress
   input  logic                       i_acc_ready,
   output hn_acc_t                    o_acc,
 
-  // Parked requests from the pipeline
+  // Decisions and parked requests from the pipeline
+  input  logic                       i_dec_valid,
+  input  logic    [HT_IDX_W-1:0]     i_dec_htid,
   input  logic                       i_park_valid,
   input  hn_acc_t                    i_park,
 
@@ -49,10 +51,14 @@ module clb_hn_ingress
   localparam int TREE_LEVELS = $clog2(NUM_HT);
   localparam int TREE_W = 1 << TREE_LEVELS;
 
-  // A request is held back once the oldest parked one is this many acceptances old, to keep stamp
-  // comparisons inside half the stamp range
+  // New requests are held back while a request that parked and has not gone through is this many
+  // acceptances old. This keeps every stamp comparison inside half the stamp range.
   localparam int STAMP_W = 12;
   localparam logic [STAMP_W-1:0] STAMP_LIMIT = STAMP_W'(1) << (STAMP_W - 2);
+
+  // Woken requests between their pop and their decision: output register, skid, compare and decision
+  localparam int RELOOK_DEPTH = 4;
+  localparam int NUM_WAIT = RELOOK_DEPTH + 2;
 
   // Keep one more tracker than the reserve before taking a request, because an eviction may take
   // one in the same cycle and its take comes too late to gate the request.
@@ -87,8 +93,25 @@ module clb_hn_ingress
   // Acceptance stamps
   logic         [STAMP_W-1:0]             stamp_r;
   logic         [NUM_HT-1:0][STAMP_W-1:0] stamp_of_r;
-  logic         [STAMP_W-1:0]             oldest_age;
-  logic                                   hold_new;
+
+  // Woken requests in their new lookup
+  logic         [RELOOK_DEPTH-1:0]               relook_valid_r;
+  logic         [RELOOK_DEPTH-1:0][HT_IDX_W-1:0] relook_htid_r;
+  logic         [RELOOK_DEPTH-1:0][STAMP_W-1:0]  relook_stamp_r;
+  logic         [RELOOK_DEPTH-1:0]               relook_valid_nxt;
+  logic         [RELOOK_DEPTH-1:0][HT_IDX_W-1:0] relook_htid_nxt;
+  logic         [RELOOK_DEPTH-1:0][STAMP_W-1:0]  relook_stamp_nxt;
+  logic         [RELOOK_DEPTH-1:0]               relook_shifted;
+  logic                                          relook_done;
+  logic                                          relook_through;
+
+  // Parked requests not yet through, and the pause
+  logic         [NUM_WAIT-1:0]              wait_valid;
+  logic         [NUM_WAIT-1:0][STAMP_W-1:0] wait_stamp;
+  logic         [NUM_WAIT-1:0]              wait_past;
+  logic         [NUM_WAIT-1:0]              wait_edge;
+  logic                                     hold_new_nxt;
+  logic                                     hold_new_r;
 
   // Parked list
   logic                                   park_valid_r;
@@ -176,14 +199,10 @@ module clb_hn_ingress
     end
   end
 
-  // Hold new requests while the oldest parked request is too old
-  assign oldest_age = stamp_r - oldest_stamp;
-  assign hold_new   = oldest_valid && (oldest_age >= STAMP_LIMIT);
-
   // Offer the port heads round robin, woken parked requests first
   assign load_ok     = !skid_valid_r;
   assign take_parked = load_ok && head_valid;
-  assign port_ready  = i_req_valid & {NUM_PORT{load_ok && !head_valid && i_sweep_done && allow_r && !hold_new}};
+  assign port_ready  = i_req_valid & {NUM_PORT{load_ok && !head_valid && i_sweep_done && allow_r && !hold_new_r}};
 
   always_comb begin
     port_above = port_ready & after_r;
@@ -294,6 +313,77 @@ module clb_hn_ingress
 
   assign o_park_event = park_valid_r;
 
+  // Track woken requests from their pop to their decision, in lookup order
+  assign relook_done    = relook_valid_r[0] && i_dec_valid && (i_dec_htid == relook_htid_r[0]);
+  assign relook_through = relook_done && !i_park_valid;
+
+  always_comb begin
+    // Shift out the one decided now
+    for (int i = 0; i < RELOOK_DEPTH; i++) begin
+      if (relook_done) begin
+        relook_valid_nxt[i] = (i + 1 < RELOOK_DEPTH) ? relook_valid_r[(i+1)%RELOOK_DEPTH] : 1'b0;
+        relook_htid_nxt[i]  = relook_htid_r[(i+1)%RELOOK_DEPTH];
+        relook_stamp_nxt[i] = relook_stamp_r[(i+1)%RELOOK_DEPTH];
+      end else begin
+        relook_valid_nxt[i] = relook_valid_r[i];
+        relook_htid_nxt[i]  = relook_htid_r[i];
+        relook_stamp_nxt[i] = relook_stamp_r[i];
+      end
+    end
+    relook_shifted = relook_valid_nxt;
+
+    // Append the popped head behind the last one
+    for (int i = 0; i < RELOOK_DEPTH; i++) begin
+      if (take_parked && !relook_shifted[i] && ((i == 0) || relook_shifted[(i+RELOOK_DEPTH-1)%RELOOK_DEPTH])) begin
+        relook_valid_nxt[i] = 1'b1;
+        relook_htid_nxt[i]  = head.htid;
+        relook_stamp_nxt[i] = oldest_stamp;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      relook_valid_r <= '0;
+    end else begin
+      relook_valid_r <= relook_valid_nxt;
+    end
+    relook_htid_r  <= relook_htid_nxt;
+    relook_stamp_r <= relook_stamp_nxt;
+  end
+
+  // Collect the parked requests not yet through
+  always_comb begin
+    wait_valid[0] = oldest_valid;
+    wait_stamp[0] = oldest_stamp;
+    wait_valid[1] = park_valid_r;
+    wait_stamp[1] = park_stamp_r;
+    for (int i = 0; i < RELOOK_DEPTH; i++) begin
+      wait_valid[i+2] = relook_valid_r[i] && !(i == 0 && relook_through);
+      wait_stamp[i+2] = relook_stamp_r[i];
+    end
+    for (int k = 0; k < NUM_WAIT; k++) begin
+      logic [STAMP_W-1:0] age;
+      age          = stamp_r - wait_stamp[k];
+      wait_past[k] = wait_valid[k] && (age >= STAMP_LIMIT);
+      wait_edge[k] = wait_valid[k] && (age == STAMP_LIMIT - 1'b1);
+    end
+  end
+
+  // Hold new requests once a parked request reaches the limit. The hold is registered from this
+  // cycle's requests with this cycle's take counted, to keep the stamp arithmetic off the grant path.
+  // It is still exact, because a request waiting next cycle is either one of these, younger than the
+  // list's oldest, or parking for the first time and only a few acceptances old.
+  assign hold_new_nxt = (|wait_past) || (take_new && (|wait_edge));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_new_r <= 1'b0;
+    end else begin
+      hold_new_r <= hold_new_nxt;
+    end
+  end
+
   // Hand requests to the pipeline through an output register and a skid entry
   assign out_free = !out_valid_r || i_acc_ready;
 
@@ -357,6 +447,51 @@ module clb_hn_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_park_valid |-> !onehot_bit(
     onehot_vec_t'(free_r), i_park.htid
   ));
+
+  // Track the parked requests that have not gone through, by tracker
+  logic [NUM_HT-1:0] parked_r;
+  logic              parked_late;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parked_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_HT; t++) begin
+        if (i_park_valid && (i_park.htid == HT_IDX_W'(t))) begin
+          parked_r[t] <= 1'b1;
+        end else if (i_dec_valid && (i_dec_htid == HT_IDX_W'(t))) begin
+          parked_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    parked_late = 1'b0;
+    for (int t = 0; t < NUM_HT; t++) begin
+      if (parked_r[t] && ((stamp_r - stamp_of_r[t]) >= STAMP_LIMIT)) begin
+        parked_late = 1'b1;
+      end
+    end
+  end
+
+  pause_rule_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_new |-> !parked_late);
+  pause_exact_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_new_r == parked_late);
+  relook_room_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_parked |-> !relook_valid_r[RELOOK_DEPTH-1] || relook_done);
+  for (genvar i = 0; i < RELOOK_DEPTH; i++) begin : g_relook
+    relook_parked_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) relook_valid_r[i] |-> onehot_bit(
+      onehot_vec_t'(parked_r), relook_htid_r[i]
+    ));
+    if (i > 0) begin : g_later
+      relook_order_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (relook_valid_r[i] && i_dec_valid) |-> (i_dec_htid != relook_htid_r[i]));
+    end
+  end
 `endif
 
 endmodule

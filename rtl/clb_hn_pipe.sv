@@ -21,7 +21,9 @@ module clb_hn_pipe
   output logic                                   o_acc_ready,
   input  hn_acc_t                                i_acc,
 
-  // Parked requests
+  // Request at the decision stage, and whether it parks
+  output logic                                   o_dec_valid,
+  output logic          [HT_IDX_W-1:0]           o_dec_htid,
   output logic                                   o_park_valid,
   output hn_acc_t                                o_park,
 
@@ -255,6 +257,8 @@ module clb_hn_pipe
   assign park       = miss_alloc && (way_invalid == '0) && ((way_usable == '0) || !i_evt_valid);
   assign evt_take   = miss_alloc && (way_invalid == '0) && (way_usable != '0) && i_evt_valid;
 
+  assign o_dec_valid  = dec_valid_r;
+  assign o_dec_htid   = dec_acc_r.htid;
   assign o_park_valid = park;
   assign o_park       = dec_acc_r;
   assign o_evt_take   = evt_take;

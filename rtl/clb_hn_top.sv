@@ -159,6 +159,8 @@ module clb_hn_top
   logic                                 acc_valid;
   logic                                 acc_ready;
   hn_acc_t                              acc;
+  logic                                 dec_valid;
+  logic [HT_IDX_W-1:0]                  dec_htid;
   logic                                 park_valid;
   hn_acc_t                              park;
   logic                                 evt_valid;
@@ -387,6 +389,8 @@ module clb_hn_top
     .o_acc_valid  (acc_valid),
     .i_acc_ready  (acc_ready),
     .o_acc        (acc),
+    .i_dec_valid  (dec_valid),
+    .i_dec_htid   (dec_htid),
     .i_park_valid (park_valid),
     .i_park       (park),
     .o_evt_valid  (evt_valid),
@@ -439,6 +443,8 @@ module clb_hn_top
     .i_acc_valid     (acc_valid),
     .o_acc_ready     (acc_ready),
     .i_acc           (acc),
+    .o_dec_valid     (dec_valid),
+    .o_dec_htid      (dec_htid),
     .o_park_valid    (park_valid),
     .o_park          (park),
     .i_evt_valid     (evt_valid),
