@@ -302,8 +302,7 @@ module clb_proof_rd_trk
       assert ((out_r & ~u_dut.complete_r) == '0);
       if (u_dut.lock_r) begin
         assert (live_r[u_dut.lock_idx_r]);
-        if (u_dut.lock_resend_r) assert (u_dut.retried_r[u_dut.lock_idx_r]);
-        else assert (u_dut.pass_r[u_dut.lock_idx_r] && !u_dut.sent_r[u_dut.lock_idx_r]);
+        assert (u_dut.pass_r[u_dut.lock_idx_r] && !u_dut.sent_r[u_dut.lock_idx_r]);
       end
       assert (queued_count == list_len);
       assert (32'(list_len) <= NUM_RD);

@@ -134,7 +134,8 @@ module clb_proof_wr_link
     end
   end
 
-  // Neighbour behaviour: the home keeps the credit limit, and the trackers hold an offer
+  // Neighbour behaviour: the home keeps the credit limit, and the trackers hold an offer until a
+  // resend takes the place of a new request
   logic   wr_wait_r;
   logic   wline_wait_r;
   logic   ack_wait_r;
@@ -167,7 +168,8 @@ module clb_proof_wr_link
     if (i_txreq_lcrd) assume (txreq_credits_r - LCRD_W'(o_txreq_valid) != LCRD_W'(LCRD_MAX));
     if (i_txdat_lcrd) assume (txdat_credits_r - LCRD_W'(o_txdat_valid) != LCRD_W'(LCRD_MAX));
     if (i_txrsp_lcrd) assume (txrsp_credits_r - LCRD_W'(o_txrsp_valid) != LCRD_W'(LCRD_MAX));
-    if (wr_wait_r) assume (i_wr_req_valid && (i_wr_req == wr_req_r) && (i_wr_req_resend == wr_resend_r));
+    if (wr_wait_r) assume (i_wr_req_valid && (((i_wr_req == wr_req_r) && (i_wr_req_resend == wr_resend_r))
+                                              || (i_wr_req_resend && !wr_resend_r)));
     if (wline_wait_r) assume (i_wline_valid && (i_wline_dbid == wline_dbid_r));
     if (ack_wait_r) assume (i_ack_valid && (i_ack == ack_r));
     if (i_wr_req_valid && i_wr_req_resend) assume (o_wr_credit_avail && !i_wr_req.allow_retry);

@@ -560,8 +560,10 @@ module clb_proof_wr_trk
       if (u_dut.u_ack.fail_turn_r) assert (u_dut.fail_req != '0);
 `endif
 `ifdef CLB_PROOF_WR_FAIL
-      // An offer not taken stays, unchanged, and a resend never allows a retry
-      if (req_wait_r) assert (o_req_valid && (o_req == req_last_r) && (o_req_resend == req_resend_last_r));
+      // An offer not taken stays, unchanged, unless a resend takes the place of a new request, and
+      // a resend never allows a retry
+      if (req_wait_r) assert (o_req_valid && (((o_req == req_last_r) && (o_req_resend == req_resend_last_r))
+                                              || (o_req_resend && !req_resend_last_r)));
       if (dsend_wait_r) assert (o_dsend_valid && (o_dsend_idx == dsend_idx_last_r) && (o_dsend_dbid == dsend_dbid_last_r));
       if (ack_hold_r) assert (o_ack_valid && (o_ack == ack_last_r));
       if (o_req_valid && o_req_resend) assert (!o_req.allow_retry);

@@ -139,7 +139,6 @@ module clb_rd_trk
   logic                  resend_ready;
   logic                  lock_r;
   logic [RD_IDX_W-1:0]   lock_idx_r;
-  logic                  lock_resend_r;
   rd_vec_t               sel_vec;
   logic [RD_IDX_W-1:0]   sel_idx;
   logic                  sel_resend;
@@ -251,16 +250,16 @@ module clb_rd_trk
 
   assign resend_ready = resend_pending && i_credit_avail;
 
-  // Keep an offered request until it is taken, so the payload stays stable
+  // A ready resend takes the place of a held new request, because the link only puts resends
+  // first when they are offered. A resend not taken stays at the head of the retry queue.
   always_comb begin
     sel_resend = 1'b0;
     sel_bypass = 1'b0;
-    if (lock_r) begin
-      sel_vec    = rd_vec_t'(onehot_decode(1'b1, onehot_idx_t'(lock_idx_r)));
-      sel_resend = lock_resend_r;
-    end else if (resend_ready) begin
+    if (resend_ready) begin
       sel_vec    = rd_vec_t'(onehot_decode(1'b1, onehot_idx_t'(resend_idx)));
       sel_resend = 1'b1;
+    end else if (lock_r) begin
+      sel_vec = rd_vec_t'(onehot_decode(1'b1, onehot_idx_t'(lock_idx_r)));
     end else if (req_any) begin
       sel_vec = req_pick;
     end else begin
@@ -315,14 +314,12 @@ module clb_rd_trk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lock_r        <= 1'b0;
-      lock_idx_r    <= '0;
-      lock_resend_r <= 1'b0;
-      req_mask_r    <= '0;
+      lock_r     <= 1'b0;
+      lock_idx_r <= '0;
+      req_mask_r <= '0;
     end else begin
-      lock_r        <= o_req_valid && !i_req_ready;
-      lock_idx_r    <= sel_idx;
-      lock_resend_r <= sel_resend;
+      lock_r     <= o_req_valid && !i_req_ready && !sel_resend;
+      lock_idx_r <= sel_idx;
       if (req_fire && !sel_resend) begin
         req_mask_r <= req_mask_nxt;
       end
@@ -549,17 +546,16 @@ module clb_rd_trk
   sel_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sel_vec));
   req_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_valid && o_req_resend && !i_req_ready) |=> (o_req_valid && o_req_resend && $stable(
     o_req
-  ) && $stable(
-    o_req_resend
   )));
   req_unsent_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !o_req_resend) |-> !sent_r[sel_idx]);
   resend_retried_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> retried_r[sel_idx]);
   resend_credit_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend && !lock_r) |-> i_credit_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> i_credit_avail);
   state_busy_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((chk_r | hold_r | sent_r | complete_r) & ~busy_r) == '0);

@@ -42,6 +42,7 @@ module clb_wr_req
 );
 
   logic                   resend_go;
+  logic                   keep_held;
   logic                   req_held_r;
   logic [WR_IDX_W-1:0]    req_held_idx_r;
   logic                   req_held_resend_r;
@@ -53,13 +54,15 @@ module clb_wr_req
   logic                   sel_full;
   logic                   req_take;
 
-  // Resends go first; an offer not taken is held so the payload stays stable
+  // Resends go first and take the place of a held new request. A held resend stays, so that
+  // the credit goes to the write that was oldest when the resend was first offered.
   assign resend_go  = i_credit_avail && i_resend_any;
+  assign keep_held  = req_held_r && (req_held_resend_r || !resend_go);
   assign held_vec   = NUM_WR'(onehot_decode(1'b1, onehot_idx_t'(req_held_idx_r)));
-  assign sel_resend = req_held_r ? req_held_resend_r : resend_go;
+  assign sel_resend = keep_held ? req_held_resend_r : resend_go;
 
   always_comb begin
-    if (req_held_r) begin
+    if (keep_held) begin
       sel_vec = held_vec;
     end else if (resend_go) begin
       sel_vec = i_resend_pick;
@@ -123,10 +126,9 @@ module clb_wr_req
   req_onehot_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> $onehot(sel_vec));
   req_stable_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && !i_req_ready) |=> (o_req_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req_valid && o_req_resend && !i_req_ready) |=> (o_req_valid && o_req_resend && $stable(
     o_req
-  ) && $stable(
-    o_req_resend
   )));
   resend_credit_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req_valid && o_req_resend) |-> i_credit_avail);
