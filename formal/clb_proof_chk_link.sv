@@ -26,6 +26,8 @@ module clb_proof_chk_link
   input logic i_wr_req_valid,
   input txreq_t i_wr_req,
   input logic i_wr_req_resend,
+  input logic [RSP_LANES-1:0] i_rd_retry_ok,
+  input logic [RSP_LANES-1:0] i_wr_retry_ok,
   input logic i_rxdat_ready,
   input logic i_wline_valid,
   input logic [DBID_W-1:0] i_wline_dbid,
@@ -99,6 +101,8 @@ module clb_proof_chk_link
     .o_wr_rsp          (o_wr_rsp),
     .o_rd_retry_valid  (o_rd_retry_valid),
     .o_rd_retry_idx    (o_rd_retry_idx),
+    .i_rd_retry_ok     (i_rd_retry_ok),
+    .i_wr_retry_ok     (i_wr_retry_ok),
     .o_rxdat_valid     (o_rxdat_valid),
     .i_rxdat_ready     (i_rxdat_ready),
     .o_rxdat           (o_rxdat),
@@ -123,6 +127,14 @@ module clb_proof_chk_link
     if (!started_r)
       assume (!i_rst_n);
       else assume (i_rst_n);
+  end
+
+  // Trackers take only the retries routed to them
+  always_comb begin
+    assume ((i_rd_retry_ok & ~o_rd_retry_valid) == '0);
+    for (int l = 0; l < RSP_LANES; l++) begin
+      if (i_wr_retry_ok[l]) assume (o_wr_rsp_valid[l] && (o_wr_rsp[l].kind == RSP_RETRY));
+    end
   end
 
   // Request taken in the last cycle

@@ -50,6 +50,7 @@ module clb_proof_chk_wr_tag
   logic                o_unaccepted;
   logic                o_busy;
   logic                o_unexpected;
+  logic [RSP_LANES-1:0] o_retry_ok;
 
   clb_wr_trk #(
     .NUM_WR(NUM_WR)
@@ -78,6 +79,7 @@ module clb_proof_chk_wr_tag
     .i_credit_avail(i_credit_avail),
     .i_rsp_valid   (i_rsp_valid),
     .i_rsp         (i_rsp),
+    .o_retry_ok    (o_retry_ok),
     .o_dsend_valid (o_dsend_valid),
     .i_dsend_ready (i_dsend_ready),
     .o_dsend_idx   (o_dsend_idx),

@@ -27,6 +27,7 @@ module clb_proof_rd_recv
   input logic                               i_pick
 );
 
+  logic [RSP_LANES-1:0] o_retry_ok;
   logic [NUM_RD-1:0]   o_retry_vec;
   logic                o_resend_valid;
   logic [RD_IDX_W-1:0] o_resend_idx;
@@ -51,6 +52,7 @@ module clb_proof_rd_recv
     .i_resent      (i_resent),
     .i_retry_valid (i_retry_valid),
     .i_retry_idx   (i_retry_idx),
+    .o_retry_ok    (o_retry_ok),
     .o_retry_vec   (o_retry_vec),
     .o_resend_valid(o_resend_valid),
     .o_resend_idx  (o_resend_idx),
@@ -230,6 +232,13 @@ module clb_proof_rd_recv
       assert ((o_written_vec & ~arrived_r) == '0);
       if (o_resend_valid) assert (retried_r[o_resend_idx]);
 
+      // Each lane reports its retry taken exactly when it marks its line
+      assert ((o_retry_ok & ~i_retry_valid) == '0);
+      for (int l = 0; l < RSP_LANES; l++) begin
+        if (o_retry_ok[l]) assert (o_retry_vec[i_retry_idx[l]]);
+      end
+      assert ($countones(o_retry_ok) == $countones(o_retry_vec));
+
       // Lines are offered in return order and held until taken
       if (watch_r && rline_fire && (ahead_r == '0)) begin
         assert (o_rline_idx == watch_idx_r);
@@ -270,6 +279,7 @@ module clb_proof_rd_recv
       if (wait_r) assert (o_rline_valid && (o_rline_idx == wait_idx_r) && (o_rline_err == wait_err_r));
       cover (watch_r && rline_fire && (ahead_r == '0) && watch_used_r && (flight_r == COUNT_W'(2)));
       cover (o_written_vec != '0 && o_resend_valid);
+      cover (o_retry_ok == '1);
 `endif
     end
   end

@@ -61,6 +61,7 @@ module clb_proof_rd_trk
   logic                      o_rline_err;
   logic                      o_unaccepted;
   logic                      o_unexpected;
+  logic [RSP_LANES-1:0]      o_retry_ok;
 
   clb_rd_trk #(
     .DATA_W(DATA_W),
@@ -101,6 +102,7 @@ module clb_proof_rd_trk
     .i_credit_avail      (i_credit_avail),
     .i_retry_valid       (i_retry_valid),
     .i_retry_idx         (i_retry_idx),
+    .o_retry_ok          (o_retry_ok),
     .i_rxdat_valid       (i_rxdat_valid),
     .o_rxdat_ready       (o_rxdat_ready),
     .i_rxdat             (i_rxdat),

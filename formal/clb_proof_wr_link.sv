@@ -22,6 +22,7 @@ module clb_proof_wr_link
   input logic                   i_wr_req_valid,
   input txreq_t                 i_wr_req,
   input logic                   i_wr_req_resend,
+  input logic [RSP_LANES-1:0]   i_wr_retry_ok,
   input logic                   i_wline_valid,
   input logic [DBID_W-1:0]      i_wline_dbid,
   input logic                   i_ack_valid,
@@ -92,6 +93,8 @@ module clb_proof_wr_link
     .o_wr_rsp         (o_wr_rsp),
     .o_rd_retry_valid (o_rd_retry_valid),
     .o_rd_retry_idx   (o_rd_retry_idx),
+    .i_rd_retry_ok    ('0),
+    .i_wr_retry_ok    (i_wr_retry_ok),
     .o_rxdat_valid    (o_rxdat_valid),
     .i_rxdat_ready    (1'b1),
     .o_rxdat          (o_rxdat),
@@ -134,8 +137,8 @@ module clb_proof_wr_link
     end
   end
 
-  // Neighbour behaviour: the home keeps the credit limit, and the trackers hold an offer until a
-  // resend takes the place of a new request
+  // Neighbour behaviour: the home keeps the credit limit, the trackers hold an offer until a
+  // resend takes the place of a new request, and a tracker takes only retries routed to it
   logic   wr_wait_r;
   logic   wline_wait_r;
   logic   ack_wait_r;
@@ -170,6 +173,9 @@ module clb_proof_wr_link
     if (i_txrsp_lcrd) assume (txrsp_credits_r - LCRD_W'(o_txrsp_valid) != LCRD_W'(LCRD_MAX));
     if (wr_wait_r) assume (i_wr_req_valid && (((i_wr_req == wr_req_r) && (i_wr_req_resend == wr_resend_r))
                                               || (i_wr_req_resend && !wr_resend_r)));
+    for (int l = 0; l < RSP_LANES; l++) begin
+      if (i_wr_retry_ok[l]) assume (o_wr_rsp_valid[l] && (o_wr_rsp[l].kind == RSP_RETRY));
+    end
     if (wline_wait_r) assume (i_wline_valid && (i_wline_dbid == wline_dbid_r));
     if (ack_wait_r) assume (i_ack_valid && (i_ack == ack_r));
     if (i_wr_req_valid && i_wr_req_resend) assume (o_wr_credit_avail && !i_wr_req.allow_retry);

@@ -62,6 +62,10 @@ module clb_link
   output logic [RSP_LANES-1:0] o_rd_retry_valid,
   output logic [RSP_LANES-1:0][RD_IDX_W-1:0] o_rd_retry_idx,
 
+  // Retries that the trackers took
+  input  logic [RSP_LANES-1:0] i_rd_retry_ok,
+  input  logic [RSP_LANES-1:0] i_wr_retry_ok,
+
   // Read data to the read tracker
   output logic                 o_rxdat_valid,
   input  logic                 i_rxdat_ready,
@@ -301,6 +305,8 @@ module clb_link
     .o_wr_rsp         (o_wr_rsp),
     .o_rd_retry_valid (o_rd_retry_valid),
     .o_rd_retry_idx   (o_rd_retry_idx),
+    .i_rd_retry_ok    (i_rd_retry_ok),
+    .i_wr_retry_ok    (i_wr_retry_ok),
     .o_err            (rsp_err)
   );
 

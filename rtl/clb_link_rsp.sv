@@ -28,6 +28,10 @@ module clb_link_rsp
   output logic [RSP_LANES-1:0] o_rd_retry_valid,
   output logic [RSP_LANES-1:0][RD_IDX_W-1:0] o_rd_retry_idx,
 
+  // Routed retries that a tracker took, in the same cycle
+  input  logic [RSP_LANES-1:0] i_rd_retry_ok,
+  input  logic [RSP_LANES-1:0] i_wr_retry_ok,
+
   // Unexpected response dropped this cycle
   output logic                 o_err
 );
@@ -46,8 +50,13 @@ module clb_link_rsp
   logic [RSP_LANES-1:0]   lane_is_grant;
   logic [RSP_LANES-1:0]   lane_is_wr_rsp;
   logic [RSP_LANES-1:0]   lane_retry_ok;
-  logic [RSP_LANES-1:0]   lane_grant_ok;
   logic [RSP_LANES-1:0]   lane_err;
+
+  logic [NUM_CLASSES-1:0][RSP_LANES-1:0] retry_taken_r;
+  logic [RSP_LANES-1:0]                  grant_valid_r;
+  req_class_e [RSP_LANES-1:0]            grant_cls_r;
+  logic [RSP_LANES-1:0]                  lane_grant_ok;
+  logic [RSP_LANES-1:0]                  grant_err;
 
   logic [NUM_CLASSES-1:0][CNT_W-1:0] retry_cnt_r;
   logic [NUM_CLASSES-1:0][CNT_W-1:0] retry_cnt_nxt;
@@ -91,12 +100,47 @@ module clb_link_rsp
     end
   end
 
-  // Count retries of each class seen before or beside a grant
+  // Route to the trackers, leaving credit grants to the next stage
+  always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      o_wr_rsp_valid[l]   = (lane_is_wr_rsp[l] && lane_write_txn[l] && lane_wr_idx_ok[l])
+                            || (lane_retry_ok[l] && lane_write_txn[l]);
+      o_wr_rsp[l]         = lane_r[l];
+      o_rd_retry_valid[l] = lane_retry_ok[l] && !lane_write_txn[l];
+      o_rd_retry_idx[l]   = lane_r[l].txn_id[RD_IDX_W-1:0];
+      lane_err[l]         = lane_valid_r[l] && !o_wr_rsp_valid[l] && !o_rd_retry_valid[l]
+                            && !lane_is_grant[l];
+    end
+  end
+
+  // Count a retry only once its tracker has taken it. The verdict is registered to keep the
+  // tracker state out of the counter path, and the grants wait a cycle with it, so that a grant
+  // still meets a retry that arrived in its own cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_taken_r <= '0;
+      grant_valid_r <= '0;
+    end else begin
+      retry_taken_r[CLASS_READ]  <= i_rd_retry_ok & o_rd_retry_valid;
+      retry_taken_r[CLASS_WRITE] <= i_wr_retry_ok & o_wr_rsp_valid & lane_is_retry;
+      grant_valid_r              <= lane_is_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      if (lane_is_grant[l]) begin
+        grant_cls_r[l] <= lane_r[l].cls;
+      end
+    end
+  end
+
+  // Count retries of each class taken before or beside a grant
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       retry_avail[c] = retry_cnt_r[c];
       for (int l = 0; l < RSP_LANES; l++) begin
-        if (lane_retry_ok[l] && (lane_r[l].cls == req_class_e'(c))) begin
+        if (retry_taken_r[c][l]) begin
           retry_avail[c] = retry_avail[c] + 1'b1;
         end
       end
@@ -109,28 +153,16 @@ module clb_link_rsp
     lane_grant_ok = '0;
     for (int l = 0; l < RSP_LANES; l++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (lane_is_grant[l] && (lane_r[l].cls == req_class_e'(c)) && (retry_avail[c] > grant_used[c])) begin
+        if (grant_valid_r[l] && (grant_cls_r[l] == req_class_e'(c)) && (retry_avail[c] > grant_used[c])) begin
           lane_grant_ok[l] = 1'b1;
           grant_used[c] = grant_used[c] + 1'b1;
         end
       end
+      grant_err[l] = grant_valid_r[l] && !lane_grant_ok[l];
     end
   end
 
-  // Route to the trackers
-  always_comb begin
-    for (int l = 0; l < RSP_LANES; l++) begin
-      o_wr_rsp_valid[l]   = (lane_is_wr_rsp[l] && lane_write_txn[l] && lane_wr_idx_ok[l])
-                            || (lane_retry_ok[l] && lane_write_txn[l]);
-      o_wr_rsp[l]         = lane_r[l];
-      o_rd_retry_valid[l] = lane_retry_ok[l] && !lane_write_txn[l];
-      o_rd_retry_idx[l]   = lane_r[l].txn_id[RD_IDX_W-1:0];
-      lane_err[l]         = lane_valid_r[l] && !o_wr_rsp_valid[l] && !o_rd_retry_valid[l]
-                            && !lane_grant_ok[l];
-    end
-  end
-
-  assign o_err = |lane_err;
+  assign o_err = |{lane_err, grant_err};
 
   // Outstanding retries and protocol credits per class
   assign resend_take[CLASS_READ]  = i_rd_resend_take;
@@ -153,13 +185,13 @@ module clb_link_rsp
     end
   end
 
-  // A CreditGrant can be used in the cycle it arrives when a retry of its class is already
-  // counted. Retries of the same cycle are left out to keep this path short.
+  // Use an accepted grant in its own cycle, from registers only
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       grant_early[c] = 1'b0;
       for (int l = 0; l < RSP_LANES; l++) begin
-        if (lane_is_grant[l] && (lane_r[l].cls == req_class_e'(c)) && (retry_cnt_r[c] != '0)) begin
+        if (grant_valid_r[l] && (grant_cls_r[l] == req_class_e'(c))
+            && ((retry_cnt_r[c] != '0) || (retry_taken_r[c] != '0))) begin
           grant_early[c] = 1'b1;
         end
       end
@@ -199,6 +231,10 @@ module clb_link_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant_early & ~grant_used_any) == '0);
   route_once_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_rsp_valid & o_rd_retry_valid) == '0);
+  rd_taken_routed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_retry_ok & ~o_rd_retry_valid) == '0);
+  wr_taken_routed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_retry_ok & ~(o_wr_rsp_valid & lane_is_retry)) == '0);
 `endif
 
 endmodule

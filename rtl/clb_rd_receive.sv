@@ -19,6 +19,7 @@ module clb_rd_receive
   // Read retries
   input  logic [RSP_LANES-1:0] i_retry_valid,
   input  logic [RSP_LANES-1:0][RD_IDX_W-1:0] i_retry_idx,
+  output logic [RSP_LANES-1:0] o_retry_ok,
   output logic [NUM_RD-1:0]    o_retry_vec,
 
   // Oldest retried tracker, taken when its request is re-sent
@@ -104,6 +105,7 @@ module clb_rd_receive
     retry_bad = i_retry_valid & ~retry_ok;
   end
 
+  assign o_retry_ok  = retry_ok;
   assign o_retry_vec = rd_vec_t'(onehot_decode(retry_ok[0], onehot_idx_t'(i_retry_idx[0]))) |
                        rd_vec_t'(onehot_decode(retry_ok[1], onehot_idx_t'(i_retry_idx[1])));
 

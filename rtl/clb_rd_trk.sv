@@ -59,6 +59,7 @@ module clb_rd_trk
   // Read retries
   input  logic [RSP_LANES-1:0] i_retry_valid,
   input  logic [RSP_LANES-1:0][RD_IDX_W-1:0] i_retry_idx,
+  output logic [RSP_LANES-1:0] o_retry_ok,
 
   // Read data flits
   input  logic                 i_rxdat_valid,
@@ -341,6 +342,7 @@ module clb_rd_trk
     .i_resent      (resent_r),
     .i_retry_valid (i_retry_valid),
     .i_retry_idx   (i_retry_idx),
+    .o_retry_ok    (o_retry_ok),
     .o_retry_vec   (retry_vec),
     .o_resend_valid(resend_pending),
     .o_resend_idx  (resend_idx),

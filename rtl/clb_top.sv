@@ -192,6 +192,8 @@ module clb_top
   rxrsp_t [RSP_LANES-1:0] wr_rsp;
   logic [RSP_LANES-1:0] rd_retry_valid;
   logic [RSP_LANES-1:0][RD_IDX_W-1:0] rd_retry_idx;
+  logic [RSP_LANES-1:0] rd_retry_ok;
+  logic [RSP_LANES-1:0] wr_retry_ok;
   logic                 rxdat_valid;
   logic                 rxdat_ready;
   rxdat_t               rxdat;
@@ -395,6 +397,7 @@ module clb_top
     .i_credit_avail      (rd_credit_avail),
     .i_retry_valid       (rd_retry_valid),
     .i_retry_idx         (rd_retry_idx),
+    .o_retry_ok          (rd_retry_ok),
     .i_rxdat_valid       (rxdat_valid),
     .o_rxdat_ready       (rxdat_ready),
     .i_rxdat             (rxdat),
@@ -437,6 +440,7 @@ module clb_top
     .i_credit_avail(wr_credit_avail),
     .i_rsp_valid   (wr_rsp_valid),
     .i_rsp         (wr_rsp),
+    .o_retry_ok    (wr_retry_ok),
     .o_dsend_valid (dsend_valid),
     .i_dsend_ready (dsend_ready),
     .o_dsend_idx   (dsend_idx),
@@ -495,6 +499,8 @@ module clb_top
     .o_wr_rsp         (wr_rsp),
     .o_rd_retry_valid (rd_retry_valid),
     .o_rd_retry_idx   (rd_retry_idx),
+    .i_rd_retry_ok    (rd_retry_ok),
+    .i_wr_retry_ok    (wr_retry_ok),
     .o_rxdat_valid    (rxdat_valid),
     .i_rxdat_ready    (rxdat_ready),
     .o_rxdat          (rxdat),

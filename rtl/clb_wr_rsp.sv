@@ -28,6 +28,7 @@ module clb_wr_rsp
   output logic [NUM_WR-1:0]      o_comp_err_vec,
   output logic [NUM_WR-1:0]      o_retry_vec,
   output logic [NUM_WR-1:0]      o_lane0_grant_vec,
+  output logic [RSP_LANES-1:0]   o_retry_ok,
 
   // A response was dropped
   output logic                   o_unexpected
@@ -83,6 +84,13 @@ module clb_wr_rsp
   assign o_comp_err_vec    = err_vec;
   assign o_retry_vec       = retry_vec;
   assign o_lane0_grant_vec = lane_grant[0];
+
+  // Report the retries taken, per lane
+  always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      o_retry_ok[l] = |lane_retry[l];
+    end
+  end
 
   // Flag a dropped response
   always_ff @(posedge i_clk) begin

@@ -45,6 +45,7 @@ module clb_wr_trk
   // Write responses: WriteGrant, Comp and write Retry
   input  logic [RSP_LANES-1:0] i_rsp_valid,
   input  rxrsp_t [RSP_LANES-1:0] i_rsp,
+  output logic [RSP_LANES-1:0] o_retry_ok,
 
   // Data send commands
   output logic                 o_dsend_valid,
@@ -280,6 +281,7 @@ module clb_wr_trk
     .o_comp_err_vec   (comp_err_vec),
     .o_retry_vec      (retry_vec),
     .o_lane0_grant_vec(lane0_grant_vec),
+    .o_retry_ok       (o_retry_ok),
     .o_unexpected     (o_unexpected)
   );
 

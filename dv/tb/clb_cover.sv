@@ -287,11 +287,11 @@ module clb_cover
     (rxrsp_valid[0] && rxrsp[0].kind == RSP_RETRY && rxrsp[0].cls == CLASS_WRITE)
     || (rxrsp_valid[1] && rxrsp[1].kind == RSP_RETRY && rxrsp[1].cls == CLASS_WRITE)));
   read_grant_taken_c : cover property (@(posedge i_clk) i_rst_n && (
-    (grant_ok[0] && clb_tb.u_dut.u_link.u_rsp.lane_r[0].cls == CLASS_READ)
-    || (grant_ok[1] && clb_tb.u_dut.u_link.u_rsp.lane_r[1].cls == CLASS_READ)));
+    (grant_ok[0] && clb_tb.u_dut.u_link.u_rsp.grant_cls_r[0] == CLASS_READ)
+    || (grant_ok[1] && clb_tb.u_dut.u_link.u_rsp.grant_cls_r[1] == CLASS_READ)));
   write_grant_taken_c : cover property (@(posedge i_clk) i_rst_n && (
-    (grant_ok[0] && clb_tb.u_dut.u_link.u_rsp.lane_r[0].cls == CLASS_WRITE)
-    || (grant_ok[1] && clb_tb.u_dut.u_link.u_rsp.lane_r[1].cls == CLASS_WRITE)));
+    (grant_ok[0] && clb_tb.u_dut.u_link.u_rsp.grant_cls_r[0] == CLASS_WRITE)
+    || (grant_ok[1] && clb_tb.u_dut.u_link.u_rsp.grant_cls_r[1] == CLASS_WRITE)));
   read_resend_c : cover property (@(posedge i_clk)
     i_rst_n && txreq_valid && !op_is_write(txreq.op) && txreq.op != OP_NONE && !txreq.allow_retry);
   write_resend_c : cover property (@(posedge i_clk)

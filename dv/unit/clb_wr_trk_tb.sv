@@ -85,6 +85,7 @@ module clb_wr_trk_tb;
   logic                   unaccepted;
   logic                   busy;
   logic                   unexpected;
+  logic [RSP_LANES-1:0]   retry_ok;
 
   clb_wr_trk #(
     .NUM_WR(NUM_WR)
@@ -113,6 +114,7 @@ module clb_wr_trk_tb;
     .i_credit_avail(credit_avail),
     .i_rsp_valid   (rsp_valid),
     .i_rsp         (rsp),
+    .o_retry_ok    (retry_ok),
     .o_dsend_valid (dsend_valid),
     .i_dsend_ready (dsend_ready),
     .o_dsend_idx   (dsend_idx),
