@@ -212,6 +212,7 @@ module clb_wr_trk_tb;
   bit req_hold_prev;
   txreq_t req_prev;
   bit req_resend_prev;
+  bit replaced;
   bit dsend_hold_prev;
   int dsend_idx_prev;
   int dsend_dbid_prev;
@@ -536,8 +537,10 @@ module clb_wr_trk_tb;
     end
     if (geq_vec !== exp_geq) fail_check($sformatf("o_geq_vec %h, expected %h", geq_vec, exp_geq));
 
-    // Request channel
-    if (req_hold_prev && (!req_valid || (req !== req_prev) || (req_resend !== req_resend_prev))) begin
+    // Request channel. A held resend stays until taken, and a held new request gives way only to a
+    // resend.
+    replaced = req_hold_prev && !req_resend_prev && req_valid && req_resend;
+    if (req_hold_prev && !replaced && (!req_valid || (req !== req_prev) || (req_resend !== req_resend_prev))) begin
       fail_check("request changed before it was accepted");
     end
     if (req_valid) begin
@@ -553,7 +556,7 @@ module clb_wr_trk_tb;
           if (!m_retried[idx]) fail_check($sformatf("resend of tracker %0d, not retried", idx));
           if (req.allow_retry) fail_check("resend with allow_retry set");
           if (!credit_avail) fail_check("resend without a credit");
-          if (!req_hold_prev) begin
+          if (!(req_hold_prev && req_resend_prev)) begin
             oldest = -1;
             for (int i = 0; i < NUM_WR; i++) begin
               if (m_valid[i] && m_retried[i] && ((oldest < 0) || (m_seq[i] < m_seq[oldest]))) begin
