@@ -278,7 +278,7 @@ to C8 were found later, by reasoning and by tests of failing writes beside a str
      - major
      - Write data is sent oldest granted line first, a tracker is offered again the cycle after its
        CompAck, a Comp is acknowledged in the cycle it arrives, and a CreditGrant is used for a resend
-       in its own cycle.
+       in the cycle after it arrives.
      - ``perf_write_bw`` on five seeds per build
    * - C5
      - The FIFO read index of a depth that is not a power of two was not bounded for synthesis.
