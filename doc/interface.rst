@@ -259,7 +259,7 @@ for trackers or for W data, so a master may make its W data depend on such a rea
 A held read takes a read tracker when it is split and waits there, so it does not hold back the reads
 that arrive after it. Only the R data of its own ID waits for it, as AXI ordering requires. This is
 also true when the older write is part of a burst that is not yet fully split into lines, because the
-burst waits for write trackers or for its W data. Such a read is pending:
+burst waits for free write trackers. Such a read is pending:
 
 - It sends no request on the link, and it is not checked against the region table.
 - It leaves the pending state when every AW accepted before it whose burst covers its line has been
@@ -274,9 +274,9 @@ strong mode a master must therefore not make its W data depend on either of thes
 - a read that reaches the port behind more held reads than there are free read trackers
 - a read on the same AXI ID as a held read, because its R data returns after that of the held read
 
-The pending state can be seen at the ports. A read of a line in a burst that is not fully split, with
-its W data held back, sends no request on TXREQ, while a later read of another line and ID returns
-its data. The pending read's request follows the CompAck of the youngest older write to its line. A
+The pending state can be seen at the ports. A read of a line in a burst that is not fully split,
+while every write tracker is held, sends no request on TXREQ, and a later read of another line and ID
+returns its data. The pending read's request follows the CompAck of the youngest older write to its line. A
 commit started while the read is pending ends without it, and a failing pending read sets
 FAULT_STATUS.VALID only after the burst is fully split.
 
@@ -324,7 +324,8 @@ Flits and credits
 Each channel carries at most one flit a cycle, except RXRSP, which has two lanes. A flit is valid for
 exactly the cycle in which its valid is high. There is no ready signal: the sender may send only while
 it holds a link credit of that channel (or lane), and the receiver returns one credit, as a one-cycle
-pulse on its credit signal, for every buffer entry it frees.
+pulse on its credit signal, for every buffer entry it frees. A credit whose pulse is sampled at edge t
+is held from edge t + 1, and a flit that uses it is sampled at edge t + 2 or later.
 
 ============ ============ ================ ================================================
 Channel      Sender       Credits start    Credit count
@@ -417,11 +418,13 @@ Retry and credit grants
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A Retry of class C is later followed by exactly one CreditGrant of class C. The credit is not tied to
-the retried transaction. The bridge gives a write credit to its oldest retried write, by the order in
-which the writes were split, and a read credit to the read retried first. Of two Retries that arrive
-in one cycle, the one on lane 0 counts as first. The re-sent request goes out
-ahead of new requests with allow-retry clear. Several CreditGrants can be outstanding. A CreditGrant
-may arrive in the same cycle as the Retry it answers, on the other lane.
+the retried transaction. The bridge gives a read credit to the read retried first, and of two Retries
+that arrive in one cycle, the one on lane 0 counts as first. The write credit goes to the oldest
+write, by split order, that is retried when the re-send is chosen; a write retried in the
+CreditGrant's own cycle may be passed over for one retried earlier. The re-sent request goes out with
+allow-retry clear. If the CreditGrant is sampled at clock edge t, no new request of either class is
+sampled on TXREQ from edge t + 3 until that re-send has been sent. Several CreditGrants can be
+outstanding. A CreditGrant may arrive in the same cycle as the Retry it answers, on the other lane.
 
 Home obligations
 ~~~~~~~~~~~~~~~~
@@ -506,7 +509,8 @@ access anything but ID. A non-secure access to any other address returns PSLVERR
 nothing. PSTRB selects the bytes written. PREADY is high in the access phase, so there are no wait
 states, and it is low while the block is in reset. An APB transfer that is under way when reset is
 asserted is abandoned, and the master must start it again after reset. Unlisted addresses and region registers of regions
-at or above NUM_REGIONS read 0 and ignore writes. Bits not listed read 0. The C header
+at or above NUM_REGIONS read 0 and ignore writes. They answer without PSLVERR, and so do writes to
+read-only registers and fields. Bits not listed read 0. The C header
 ``include/clb_regs.h`` gives the same map.
 
 ===================== ========= =========== =================================================
