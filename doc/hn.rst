@@ -200,9 +200,9 @@ memory-side encryption engine sees tag 0 for it. Note that the bridge reaches ta
 non-snooped requests (see the section "Region check" of the Calella-IOCB interface specification).
 
 WSTRB enables the bytes of the line that the write holds: the bytes the requester enabled, or the
-whole line when snoop data was merged in or the write is a dirty line from a snoop. A write whose
-requester enabled no byte still goes to memory, with WSTRB all clear. The W beats of a line follow
-its AW, in AW order. R beats of different lines may interleave at beat level, as AXI allows, and each
+whole line when snoop data, dirty or clean, was merged in or the write is a dirty line from a snoop. A
+write whose requester enabled no byte still goes to memory, with WSTRB all clear. The W beats of a
+line are in AW order, and they may be offered before their AW is accepted. R beats of different lines may interleave at beat level, as AXI allows, and each
 R and B is matched to its line by its ID. BREADY is high in every cycle outside reset.
 
 APB4 and interrupt
@@ -405,7 +405,8 @@ neither waits for a transaction to end, and nothing is forwarded past them:
   traffic whose reads and writes fall in the same sets is slowed by it.
 - No lookup is taken in a cycle in which an entry is written, because the snoop filter has one port
   per way and every way holds every set. An entry is written only when the lookup changes it, an
-  allocation included. A ReadNoSnoop or WriteNoSnoop can be taken in that cycle.
+  allocation included. A ReadNoSnoop or WriteNoSnoop may be taken in that cycle, and the figure
+  does not count on it.
 
 The home never sends Retry. With Retry, a retried older write of one bridge could be re-sent after a
 younger write of its chain had been looked up. Two bridges whose chains cross (one writes line A then
@@ -669,9 +670,10 @@ Bridge in front, full duplex              90% each way      both of the above at
 At DATA_W 128 a line has four beats, so the last flit leaves two cycles later, 8 cycles after
 RLAST.
 
-Unless a row says otherwise, memory answers a read uniformly 60 to 140 cycles after its AR and a
-write uniformly 20 to 60 cycles after its last W beat, caches answer a snoop and send CompAck 2 to 8
-cycles after the flit that calls for it, and there is no cache traffic in the bridge rows.
+Unless a row says otherwise, memory answers a read uniformly 60 to 140 cycles after its AR and sends
+the beats of each line together, memory answers a write uniformly 20 to 60 cycles after its last W
+beat, caches answer a snoop and send CompAck 2 to 8 cycles after the flit that calls for it, and there
+is no cache traffic in the bridge rows. R beats interleaved between lines lower the read figures.
 
 The large build's 119 request trackers carry one bridge at full rate both ways, because 140 cycles
 of read latency need 70 lines in flight and writes held until their B need about 40. Two bridges at
