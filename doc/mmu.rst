@@ -116,9 +116,9 @@ at level 0 for VA sizes of 40 bits or more, at level 1 for 31 to 39 bits and at 
 bits. Stage 2 starts at the level that SL0 selects (0 for level 2, 1 for level 1, 2 for level 0). When
 the IPA size needs more index bits at the start level than a table holds, up to 16 start tables are
 concatenated, aligned to their total size. When it needs fewer, only the first entries of the start
-table are used. SL0 = 3, or an SL0 and VT0SZ pair that would need more than
-16 start tables, makes every stage-2 walk of the context end with a stage-2 translation fault at
-level 0. Bits of a table base below the alignment of its start table are ignored.
+table are used. SL0 = 3, or an SL0 and VT0SZ pair that would need more than 16 start tables, makes
+every stage-2 walk of the context end with a stage-2 translation fault at level 0, which takes
+priority over an address size fault of the IPA. Bits of a table base below the alignment of its start table are ignored.
 
 Permissions
 ~~~~~~~~~~~
@@ -264,7 +264,8 @@ registered from the number of free entries.
 - W beats go downstream only after their AW has been accepted downstream. Dropped W beats are taken
   from the master at full rate.
 - At most NUM_IDT distinct IDs per channel can have bursts outstanding downstream or local responses
-  pending. A transaction of a further ID waits.
+  pending. A transaction of a further ID waits. At most 255 bursts of one ID can be outstanding
+  downstream on each channel, and a further one waits until one of them returns.
 
 Reads and writes are translated and issued independently, so their relative order downstream is free
 unless CTRL.AR_AFTER_AW is set. With AR_AFTER_AW set, a read is issued downstream, or leaves as a
@@ -314,7 +315,8 @@ Walk reads in flight                           NUM_WALK, one per walk slot
 A walk that needs no further descriptor read hands its result to the translation queues within
 2 x NUM_WALK + 6 cycles of the walk-port R beat that returned its last descriptor (10 cycles with
 two walk slots, 14 with four), and a prefetch walk that no request joined frees its slot within
-2 x NUM_WALK + 7 cycles of that beat.
+2 x NUM_WALK + 7 cycles of that beat. At zero load, the downstream AxVALID of a burst that waits for
+that walk follows within 2 x NUM_WALK + 10 cycles of that R beat.
 
 The measured figures are in the README.
 
@@ -369,7 +371,8 @@ Offset Name      Fields
 +0x10  IPA_HI    [7:0] IPA bits 39:32
 ====== ========= ==============================================================================
 
-The first fault fills an empty record and sets VALID. A fault that finds VALID set only sets MULTI.
+The first fault fills an empty record and sets VALID. A fault is recorded when its translation ends,
+before its SLVERR response, so a write of 1 to VALID in between clears it. A fault that finds VALID set only sets MULTI.
 When both channels report a fault to one record in the same cycle, the read is recorded and the write
 sets MULTI. The VA is the transaction's AxADDR. For a stage-2 fault on the final IPA, the IPA carries
 the page offset of the VA. For an S1WALK fault it is the IPA of the stage-1 descriptor that was being read.
