@@ -180,6 +180,8 @@ module clb_home
   int        rsp_credit_delay;
   int        comp_batch;
   int        comp_hold_max;
+  int        req_credit_min;
+  int        req_credit_max;
 
   // Logs
   ack_rec_t   ack_log[$];
@@ -213,6 +215,7 @@ module clb_home
   int            dat_cur_dbid;
   int            tx_out[3];
   bit            tx_fresh[3];
+  longint        req_credit_due[$];
   int            rx_rsp_crd[RSP_LANES];
   int            rx_dat_crd;
   int            rsp_empty_cycles;
@@ -299,6 +302,12 @@ module clb_home
   function automatic void set_comp_batch(int count, int hold_max);
     comp_batch = (count < 2) ? 0 : count;
     comp_hold_max = (hold_max < 1) ? 1 : hold_max;
+  endfunction
+
+  // Return each TXREQ credit min to max cycles after the request that spent it
+  function automatic void set_txreq_credit_delay(int min, int max);
+    req_credit_min = (min < 0) ? 0 : min;
+    req_credit_max = (max < req_credit_min) ? req_credit_min : max;
   endfunction
 
   function automatic void set_verbose(bit on);
@@ -466,6 +475,7 @@ module clb_home
     dat_cur_dbid = -1;
     tx_out = '{0, 0, 0};
     tx_fresh = '{0, 0, 0};
+    req_credit_due.delete();
     rx_rsp_crd = '{0, 0};
     rx_dat_crd = 0;
     rsp_empty_cycles = 0;
@@ -1020,6 +1030,7 @@ module clb_home
       end
       if (i_txreq_valid === 1'b1) begin
         take_credit(CH_REQ, "TXREQ");
+        if (req_credit_max > 0) req_credit_due.push_back(cycle + longint'(urange(req_credit_min, req_credit_max)));
         take_request(i_txreq);
       end
 
@@ -1036,6 +1047,10 @@ module clb_home
       for (int c = 0; c < 3; c++) begin
         lcrd[c] = (tx_out[c] < credit_cfg[c]);
         if (c == CH_RSP && rsp_credit_on_empty) lcrd[c] = (tx_out[c] == 0) && (rsp_empty_cycles > rsp_credit_delay);
+        if (c == CH_REQ && lcrd[c] && req_credit_due.size() > 0) begin
+          if (req_credit_due[0] > cycle) lcrd[c] = 1'b0;
+          else void'(req_credit_due.pop_front());
+        end
         if (lcrd[c]) tx_out[c]++;
         tx_fresh[c] = lcrd[c];
       end
@@ -1064,6 +1079,8 @@ module clb_home
     comp_batch = 0;
     comp_hold_max = 1;
     stat_comp_batches = 0;
+    req_credit_min = 0;
+    req_credit_max = 0;
     verbose = $test$plusargs("HOME_VERBOSE");
     reset_state();
     o_txreq_lcrd = 1'b0;
