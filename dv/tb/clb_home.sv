@@ -224,6 +224,11 @@ module clb_home
   int            stat_dual_rsp;
   int            stat_read_retry_pairs;
   int            stat_comp_batches;
+  int            stat_resends[2];
+
+  // CreditGrants whose re-send has not arrived, by the cycle in which the bridge sampled them
+  longint        grant_open[2][$];
+  int            resend_early[2];
 
   // Injected responses, sent outside the bookkeeping of the home
   rxrsp_t        inject_q[$];
@@ -476,6 +481,9 @@ module clb_home
     tx_out = '{0, 0, 0};
     tx_fresh = '{0, 0, 0};
     req_credit_due.delete();
+    grant_open[0].delete();
+    grant_open[1].delete();
+    resend_early = '{0, 0};
     rx_rsp_crd = '{0, 0};
     rx_dat_crd = 0;
     rsp_empty_cycles = 0;
@@ -562,6 +570,7 @@ module clb_home
         fail({"txn_id already in use at the home: ", txt});
     end
     if (req.allow_retry && retried_txn[req.txn_id]) fail({"txn_id re-sent with allow-retry set: ", txt});
+    check_resend_order(req, cls, txt);
     if (is_write && req.allow_retry && retried_line_wr.exists(req.line))
       fail({"write sent while an older write to its line waits for its grant: ", txt});
 
@@ -628,6 +637,28 @@ module clb_home
       return;
     end
     accept_request(t, req);
+  endfunction
+
+  // Re-send order after a CreditGrant
+  // From RESEND_LEAD cycles after the bridge samples a CreditGrant, no new request may pass the
+  // re-send that the grant pays for. A re-send ahead of its grant is reported as having no owed
+  // credit, and that grant then opens nothing here.
+  localparam int RESEND_LEAD = 3;
+
+  function automatic void check_resend_order(txreq_t req, req_class_e cls, string txt);
+    if (!req.allow_retry) begin
+      stat_resends[cls]++;
+      if (grant_open[cls].size() > 0) void'(grant_open[cls].pop_front());
+      else resend_early[cls]++;
+      return;
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (grant_open[c].size() > 0 && grant_open[c][0] + RESEND_LEAD <= cycle) begin
+        error_count++;
+        $error("[home] cycle %0d: new request %s went out %0d cycles after the %s CreditGrant of cycle %0d, ahead of its re-send",
+               cycle, txt, cycle - grant_open[c][0], (c == 1) ? "write" : "read", grant_open[c][0]);
+      end
+    end
   endfunction
 
   // Queue a Retry in request order of its class and open an owed credit
@@ -892,6 +923,8 @@ module clb_home
           if (entry.rsp.cls == CLASS_READ) retried_rd.push_back(int'(entry.rsp.txn_id));
         end
         RSP_CREDIT_GRANT: begin
+          if (resend_early[entry.rsp.cls] > 0) resend_early[entry.rsp.cls]--;
+          else grant_open[entry.rsp.cls].push_back(cycle + 1);
           oi = find_owed(entry.owed_id);
           resv_pool[entry.rsp.cls].push_back(owed_q[oi].trk);
           owed_q.delete(oi);
@@ -1079,6 +1112,7 @@ module clb_home
     comp_batch = 0;
     comp_hold_max = 1;
     stat_comp_batches = 0;
+    stat_resends = '{0, 0};
     req_credit_min = 0;
     req_credit_max = 0;
     verbose = $test$plusargs("HOME_VERBOSE");

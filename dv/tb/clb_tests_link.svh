@@ -745,6 +745,69 @@
     wait_idle();
   endtask
 
+  // Home cycle in which the bridge sampled the nth response of a kind and class, -1 when absent. The
+  // home logs a response one cycle before the bridge samples it.
+  function automatic longint link_rsp_edge(rsp_kind_e kind, req_class_e cls, longint after, int nth = 0);
+    foreach (u_home.rsp_log[i]) begin
+      if (u_home.rsp_log[i].injected || u_home.rsp_log[i].rsp.kind != kind || u_home.rsp_log[i].rsp.cls != cls ||
+          u_home.rsp_log[i].cycle < after)
+        continue;
+      if (nth == 0) return u_home.rsp_log[i].cycle + 1;
+      nth--;
+    end
+    return -1;
+  endfunction
+
+  // Re-sent requests go ahead of new ones on a home that keeps one TXREQ credit
+  task automatic link_resend_first();
+    bit [39:0] rd_addr[6];
+    bit [39:0] wr_addr[6];
+    int after[2];
+    link_home_default();
+    u_home.set_credits(1, 8, 8);
+    u_home.set_txreq_credit_delay(0, 6);
+    u_home.set_retry(0, 4, 12, 5, 30);
+    foreach (rd_addr[k]) begin
+      rd_addr[k] = link_addr(600 + k);
+      wr_addr[k] = link_addr(620 + k);
+    end
+    u_home.force_retry(rd_addr[0], 1, -1);
+    u_home.force_retry(wr_addr[0], 1, -1);
+    $display("[%0d] link: six writes and six reads on ids 0 to 5, one TXREQ credit, the first of each retried",
+             cycle);
+    for (int k = 0; k < 6; k++) begin
+      link_write(8'(k), wr_addr[k], 1);
+      link_read(8'(k), rd_addr[k], 1);
+    end
+    wait_idle();
+
+    // Both re-sends went out, each with new requests still behind it
+    after = '{0, 0};
+    for (int c = 0; c < 2; c++) begin
+      bit [39:0] addr;
+      longint retry_at;
+      longint grant_at;
+      longint resent_at;
+      addr = (c == 1) ? wr_addr[0] : rd_addr[0];
+      resent_at = link_req_cycle(addr, 0);
+      retry_at = link_rsp_edge(RSP_RETRY, req_class_e'(c), 0);
+      grant_at = link_rsp_edge(RSP_CREDIT_GRANT, req_class_e'(c), 0);
+      foreach (u_home.req_log[i]) if (u_home.req_log[i].allow_retry && u_home.req_log[i].cycle > resent_at) after[c]++;
+      $display("[%0d] link: %s Retry at %0d, CreditGrant at %0d, re-send at %0d, %0d new requests after it", cycle,
+               (c == 1) ? "write" : "read", retry_at, grant_at, resent_at, after[c]);
+      if (resent_at < 0 || grant_at < 0)
+        tb_error($sformatf("the first %s was not retried and re-sent", (c == 1) ? "write" : "read"));
+      else if (resent_at <= grant_at)
+        tb_error($sformatf("the %s re-send at %0d comes before its CreditGrant at %0d", (c == 1) ? "write" : "read",
+                           resent_at, grant_at));
+      if (after[c] == 0)
+        tb_error($sformatf("no new request waited behind the %s re-send", (c == 1) ? "write" : "read"));
+    end
+    if (u_home.stat_resends[0] != 1 || u_home.stat_resends[1] != 1)
+      tb_error($sformatf("the home took %0d read and %0d write re-sends, expected one each", u_home.stat_resends[0],
+                         u_home.stat_resends[1]));
+  endtask
+
   // Dispatcher
   task automatic run_link_test(input string name, output bit found);
     found = 1'b1;
@@ -764,6 +827,7 @@
       "link_mode_change_mid_burst": link_mode_change_mid_burst();
       "link_retry_no_block":     link_retry_no_block();
       "link_ack_beside_failing": link_ack_beside_failing();
+      "link_resend_first":       link_resend_first();
       "perf_read_bw":            perf_read_bw();
       "perf_write_bw":           perf_write_bw();
       "perf_duplex":             perf_duplex();
