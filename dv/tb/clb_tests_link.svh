@@ -808,6 +808,130 @@
                          u_home.stat_resends[1]));
   endtask
 
+  // Wait for the first request to a line and return its transaction ID
+  task automatic link_wait_txn(input string what, input bit [39:0] addr, input bit allow_retry,
+                               output bit [7:0] txn_id);
+    for (int waited = 0; waited < 2000 && link_req_cycle(addr, allow_retry) < 0; waited++) @(posedge clk);
+    txn_id = link_req_txn(addr);
+    if (link_req_cycle(addr, allow_retry) < 0)
+      tb_error($sformatf("%s: no request with allow-retry %0b for line 0x%09h", what, allow_retry, link_line(addr)));
+  endtask
+
+  // Check STATUS.LINK_ERR and clear it when set
+  task automatic link_status_expect(input string what, input bit link_err);
+    bit [31:0] value;
+    reg_read(12'h010, value);
+    if (value[1] != link_err)
+      tb_error($sformatf("%s: STATUS %08h, LINK_ERR %0b, expected %0b", what, value, value[1], link_err));
+    else
+      $display("[%0d] link: %s: LINK_ERR %0b", cycle, what, link_err);
+    if (!value[1]) return;
+    reg_write(12'h010, 32'h2);
+    reg_read(12'h010, value);
+    if (value[1]) tb_error($sformatf("%s: STATUS %08h, LINK_ERR still set after writing 1", what, value));
+  endtask
+
+  // Follow a dropped Retry: it sets LINK_ERR, a CreditGrant with no Retry left is dropped as well, and
+  // the next retried request waits for the CreditGrant of the home
+  task automatic link_after_dropped_retry(input string what, input bit is_write, input bit [39:0] next_addr);
+    req_class_e cls;
+    longint retried_at;
+    longint grant_at;
+    longint resent_at;
+    cls = is_write ? CLASS_WRITE : CLASS_READ;
+    repeat (4) @(posedge clk);
+    link_status_expect({what, ", after the Retry"}, 1'b1);
+    ext_wait_idle(3000, what);
+
+    // Extra CreditGrant
+    $display("[%0d] link: %s: CreditGrant of class %s with no Retry outstanding", cycle, what, cls.name());
+    u_home.inject_rsp(RSP_CREDIT_GRANT, cls, 8'h00, 8'h00, 1'b0);
+    repeat (20) @(posedge clk);
+    link_status_expect({what, ", after the extra CreditGrant"}, 1'b1);
+
+    // Next retried request, with a late CreditGrant
+    u_home.force_retry(next_addr, 1, 200);
+    if (is_write) link_write(8'h01, next_addr, 1);
+    else link_read(8'h01, next_addr, 1);
+    ext_wait_idle(3000, what);
+    retried_at = link_req_cycle(next_addr, 1);
+    resent_at = link_req_cycle(next_addr, 0);
+    grant_at = link_rsp_edge(RSP_CREDIT_GRANT, cls, retried_at);
+    $display("[%0d] link: %s: next request at %0d, CreditGrant at %0d, re-send at %0d", cycle, what, retried_at, grant_at,
+             resent_at);
+    if (retried_at < 0 || grant_at < 0 || resent_at < 0)
+      tb_error($sformatf("%s: the next request was not retried, granted and re-sent", what));
+    else if (resent_at <= grant_at)
+      tb_error($sformatf("%s: re-send at %0d does not wait for the CreditGrant of the home at %0d", what, resent_at,
+                         grant_at));
+    link_status_expect({what, ", after the next request"}, 1'b0);
+  endtask
+
+  // Retries in the wrong state are dropped and not counted
+  task automatic link_retry_dropped(input bit is_write);
+    string name;
+    req_class_e cls;
+    bit [39:0] addr;
+    bit [7:0] txn_id;
+    int line;
+    link_home_default();
+    cls = is_write ? CLASS_WRITE : CLASS_READ;
+    name = is_write ? "write" : "read";
+    line = 700;
+
+    // Second Retry of one request
+    addr = link_addr(line++);
+    u_home.force_retry(addr, 1, 60);
+    $display("[%0d] link: one %s on id 1, retried, then a second Retry for it", cycle, name);
+    if (is_write) link_write(8'h01, addr, 1);
+    else link_read(8'h01, addr, 1);
+    link_wait_txn("second Retry", addr, 1'b1, txn_id);
+    for (int waited = 0; waited < 2000 && link_rsp_edge(RSP_RETRY, cls, 0) < 0; waited++) @(posedge clk);
+    if (link_rsp_edge(RSP_RETRY, cls, 0) < 0) tb_error("second Retry: the home sent no Retry");
+    u_home.inject_rsp(RSP_RETRY, cls, txn_id, 8'h00, 1'b0);
+    link_after_dropped_retry({"second ", name, " Retry"}, is_write, link_addr(line++));
+
+    // Retry of a re-sent request
+    addr = link_addr(line++);
+    u_home.set_grant_latency(40, 50);
+    u_home.force_retry(addr, 1, 10);
+    $display("[%0d] link: one %s on id 1, retried, then a Retry of its re-send", cycle, name);
+    if (is_write) link_write(8'h01, addr, 1);
+    else link_read(8'h01, addr, 1);
+    link_wait_txn("Retry of a re-send", addr, 1'b0, txn_id);
+    u_home.inject_rsp(RSP_RETRY, cls, txn_id, 8'h00, 1'b0);
+    link_home_default();
+    link_after_dropped_retry({"Retry of a re-sent ", name}, is_write, link_addr(line++));
+
+    // Retry after the WriteGrant, or after the read data while R is held back
+    addr = link_addr(line++);
+    if (is_write) begin
+      u_home.set_comp_latency(40, 50);
+      $display("[%0d] link: one write on id 1, a Retry after its WriteGrant", cycle);
+      link_write(8'h01, addr, 1);
+      link_wait_txn("Retry after WriteGrant", addr, 1'b1, txn_id);
+      for (int waited = 0; waited < 2000 && link_grant_cycle(addr) < 0; waited++) @(posedge clk);
+      if (link_grant_cycle(addr) < 0) tb_error("Retry after WriteGrant: no WriteGrant");
+      repeat (2) @(posedge clk);
+      u_home.inject_rsp(RSP_RETRY, cls, txn_id, 8'h00, 1'b0);
+      link_home_default();
+      link_after_dropped_retry("Retry after WriteGrant", is_write, link_addr(line++));
+    end else begin
+      int reads;
+      reads = u_home.read_log.size();
+      set_backpressure(100, 0);
+      $display("[%0d] link: one read on id 1 with RREADY low, a Retry after its data", cycle);
+      link_read(8'h01, addr, 1);
+      link_wait_txn("Retry after read data", addr, 1'b1, txn_id);
+      for (int waited = 0; waited < 2000 && u_home.read_log.size() == reads; waited++) @(posedge clk);
+      if (u_home.read_log.size() == reads) tb_error("Retry after read data: no read data");
+      repeat (BEATS_PER_LINE + 4) @(posedge clk);
+      u_home.inject_rsp(RSP_RETRY, cls, txn_id, 8'h00, 1'b0);
+      set_backpressure(0, 0);
+      link_after_dropped_retry("Retry after read data", is_write, link_addr(line++));
+    end
+  endtask
+
   // Dispatcher
   task automatic run_link_test(input string name, output bit found);
     found = 1'b1;
@@ -828,6 +952,8 @@
       "link_retry_no_block":     link_retry_no_block();
       "link_ack_beside_failing": link_ack_beside_failing();
       "link_resend_first":       link_resend_first();
+      "link_retry_dropped_read": link_retry_dropped(1'b0);
+      "link_retry_dropped_write": link_retry_dropped(1'b1);
       "perf_read_bw":            perf_read_bw();
       "perf_write_bw":           perf_write_bw();
       "perf_duplex":             perf_duplex();
