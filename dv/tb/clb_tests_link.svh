@@ -932,6 +932,76 @@
     end
   endtask
 
+  // Reset cycles seen by the reset output check of the testbench
+  int reset_watch_cycles;
+  int reset_watch_first;
+  int reset_watch_run;
+
+  // Reset in a cycle with outputs high, and at power-up
+  task automatic link_reset_first_cycle();
+    string what[5];
+    int resets;
+    what = '{"a write request and a TXDAT beat", "a CompAck", "BVALID", "RVALID", "RXRSP and RXDAT credits"};
+    link_home_default();
+    u_home.set_grant_latency(2, 10);
+    u_home.set_comp_latency(0, 4);
+    $display("[%0d] link: power-up reset, %0d cycles checked", cycle, reset_watch_cycles);
+    if (reset_watch_first != 1 || reset_watch_cycles < 5)
+      tb_error($sformatf("power-up reset: %0d resets and %0d cycles checked", reset_watch_first, reset_watch_cycles));
+    resets = 1;
+
+    for (int round = 0; round < 5; round++) begin
+      bit hit;
+
+      // Queue traffic, except for the credits that the bridge hands out after reset
+      if (round < 4) begin
+        for (int n = 0; n < 12; n++) begin
+          link_write(8'(n % 4), link_addr(800 + 64 * round + 4 * n), 2);
+          link_read(8'(4 + n % 4), link_addr(802 + 64 * round + 4 * n), 1);
+        end
+      end
+
+      // Wait for the outputs in the middle of a cycle
+      hit = 1'b0;
+      for (int waited = 0; waited < 4000 && !hit; waited++) begin
+        @(negedge clk);
+        case (round)
+          0: hit = txreq_valid && op_is_write(txreq.op) && txdat_valid;
+          1: hit = txrsp_valid;
+          2: hit = bvalid;
+          3: hit = rvalid;
+          default: hit = (rxrsp_lcrd != '0) && rxdat_lcrd;
+        endcase
+      end
+      if (!hit) begin
+        tb_error($sformatf("no cycle with %s to reset in", what[round]));
+        continue;
+      end
+
+      // Drop the reset at once, so that this cycle is the first of the reset. The check comes at the
+      // next rising edge, before any edge has sampled the reset.
+      $display("[%0d] link: reset with %s on the ports (txreq %0b txdat %0b txrsp %0b b %0b r %0b rxrsp_lcrd %b rxdat_lcrd %0b)",
+               cycle, what[round], txreq_valid, txdat_valid, txrsp_valid, bvalid, rvalid, rxrsp_lcrd, rxdat_lcrd);
+      rst_n = 1'b0;
+      u_axi.flush();
+      repeat (4) @(posedge clk);
+      model.reset();
+      sb_reset();
+      rst_n <= 1'b1;
+      resets++;
+      @(posedge clk);
+    end
+
+    // Traffic after the last reset runs to the end
+    for (int n = 0; n < 8; n++) begin
+      link_write(8'(n % 4), link_addr(1100 + 2 * n), 1);
+      link_read(8'(4 + n % 4), link_addr(1101 + 2 * n), 1);
+    end
+    wait_idle();
+    $display("[%0d] link: %0d resets, %0d reset cycles checked", cycle, reset_watch_first, reset_watch_cycles);
+    if (reset_watch_first != resets) tb_error($sformatf("%0d resets checked, expected %0d", reset_watch_first, resets));
+  endtask
+
   // Dispatcher
   task automatic run_link_test(input string name, output bit found);
     found = 1'b1;
@@ -954,6 +1024,7 @@
       "link_resend_first":       link_resend_first();
       "link_retry_dropped_read": link_retry_dropped(1'b0);
       "link_retry_dropped_write": link_retry_dropped(1'b1);
+      "link_reset_first_cycle":  link_reset_first_cycle();
       "perf_read_bw":            perf_read_bw();
       "perf_write_bw":           perf_write_bw();
       "perf_duplex":             perf_duplex();
