@@ -313,6 +313,14 @@ Other features
      - ``cov_fault_count_saturate``
    * - Unexpected link responses and LINK_ERR
      - ``test_link_err``
+   * - Retry in a wrong state (a second Retry, a Retry of a re-sent request, after WriteGrant or after
+       read data), dropped without being counted, so that a later extra CreditGrant is dropped too
+     - ``link_retry_dropped_read``, ``link_retry_dropped_write``
+   * - Re-sent request ahead of new requests after a CreditGrant, with one TXREQ credit
+     - ``link_resend_first``, and the scoreboard's check in every test
+   * - Valid and credit outputs low in every reset cycle, the first included, at power-up and in
+       mid-traffic
+     - ``link_reset_first_cycle``
    * - Registers, reset values and the C header
      - ``test_regs``, ``test_apb_reset``
    * - Random initial state
