@@ -317,7 +317,7 @@ Other features
        read data), dropped without being counted, so that a later extra CreditGrant is dropped too
      - ``link_retry_dropped_read``, ``link_retry_dropped_write``
    * - Re-sent request ahead of new requests after a CreditGrant, with one TXREQ credit
-     - ``link_resend_first``, and the scoreboard's check in every test
+     - ``link_resend_first``, and the home model's check in every test
    * - Valid and credit outputs low in every reset cycle, the first included, at power-up and in
        mid-traffic
      - ``link_reset_first_cycle``
