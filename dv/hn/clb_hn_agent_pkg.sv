@@ -34,6 +34,13 @@ package clb_hn_agent_pkg;
     endfunction
   endclass
 
+  // When a write's line goes out a second time, to the same dbid
+  typedef enum {
+    COPY_NONE,
+    COPY_AFTER_DATA,
+    COPY_AFTER_COMP
+  } copy_when_e;
+
   function automatic int between(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
@@ -369,6 +376,8 @@ package clb_hn_agent_pkg;
     longint       sent_cycle;
     longint       done_cycle;
     longint       last_data;
+    bit           copy_data;
+    longint       data_cycle;
   endclass
 
   // Behavioural cache on one cache port
@@ -447,6 +456,9 @@ package clb_hn_agent_pkg;
     crsp_t        raw_rsp[$];
     cdat_t        raw_dat[$];
     bit           o_raw;
+    longint       raw_dat_cycle[$];
+    int           raw_uncredited;
+    clb_hn_creq   copy_of[int];
 
     // Flits presented this cycle
     bit           o_req_v;
@@ -494,6 +506,7 @@ package clb_hn_agent_pkg;
       evb_taken.delete();
       req_of.delete();
       by_txn.delete();
+      copy_of.delete();
       req_q.delete();
       rsp_q.delete();
       dat_q.delete();
@@ -644,9 +657,11 @@ package clb_hn_agent_pkg;
           dat_q.push_back('{f: '{kind: CDAT_WRITE, id: f.dbid, beat: 0, last: 0, dirty: 0,
                                  cancel: evb_taken[q.line]}, data: evb_data[q.line], be: ALL_BYTES, due: now});
           evb.delete(q.line);
+          if (q.copy_data) copy_of[f.dbid] = q;
         end else if (q.op == CREQ_WRITE_NO_SNOOP) begin
           dat_q.push_back('{f: '{kind: CDAT_WRITE, id: f.dbid, beat: 0, last: 0, dirty: 0, cancel: 0},
                             data: q.wdata, be: q.wbe, due: now});
+          if (q.copy_data) copy_of[f.dbid] = q;
         end
         return;
       end
@@ -808,6 +823,7 @@ package clb_hn_agent_pkg;
         cr_dat.take();
         dat_beat++;
         if (dat_beat == beats) begin
+          if (dat_q[0].f.kind == CDAT_WRITE && copy_of.exists(dat_q[0].f.id)) queue_copy(dat_q[0].f.id);
           void'(dat_q.pop_front());
           dat_beat = 0;
         end
@@ -816,6 +832,15 @@ package clb_hn_agent_pkg;
       o_rsp_lcrd = rx_rsp.pulse();
       o_dat_lcrd = rx_dat.pulse();
       o_snp_lcrd = rx_snp.pulse();
+    endfunction
+
+    // Send a write's line again right behind it, as flits the model does not see
+    function void queue_copy(int dbid);
+      copy_of[dbid].data_cycle = now + 1;
+      for (int b = 0; b < beats; b++)
+        raw_dat.push_back('{kind: CDAT_WRITE, id: DBID_W'(dbid), beat: BEAT_NUM_W'(b), last: b == beats - 1, dirty: 0,
+                            cancel: 0});
+      copy_of.delete(dbid);
     endfunction
 
     // A made-up flit takes a credit when the cache holds one, and goes without one otherwise
@@ -834,7 +859,9 @@ package clb_hn_agent_pkg;
         o_dat = raw_dat.pop_front();
         o_dat_data = '0;
         o_dat_be = '1;
+        raw_dat_cycle.push_back(now + 1);
         if (cr_dat.held != 0) cr_dat.take();
+        else raw_uncredited++;
       end
     endfunction
 
@@ -896,6 +923,10 @@ package clb_hn_agent_pkg;
     longint   first_data;
     longint   last_data;
     longint   done_cycle;
+    copy_when_e copy;
+    longint   data_cycle;
+    longint   comp_cycle;
+    longint   copy_cycle;
   endclass
 
   // I/O requester on one I/O port, the master side of the bridge's link
@@ -930,9 +961,18 @@ package clb_hn_agent_pkg;
     clb_hn_rx_credit rx_rsp[RSP_LANES];
     clb_hn_rx_credit rx_dat;
 
+    typedef struct {
+      txdat_t      f;
+      beat_t       data;
+      beat_be_t    be;
+      clb_hn_ioreq q;
+    } raw_dat_t;
+
     txreq_t       raw_req[$];
     txrsp_t       raw_rsp[$];
+    raw_dat_t     raw_dat[$];
     bit           o_raw;
+    int           raw_uncredited;
 
     bit           o_req_v;
     txreq_t       o_req;
@@ -975,6 +1015,7 @@ package clb_hn_agent_pkg;
       cr_req.held = 0;
       cr_dat.held = 0;
       cr_rsp.held = 0;
+      raw_dat.delete();
       rx_rsp[0].reset(RXRSP_CREDITS);
       rx_rsp[1].reset(RXRSP_CREDITS);
       rx_dat.reset(RXDAT_CREDITS);
@@ -1041,7 +1082,23 @@ package clb_hn_agent_pkg;
         dat_q.push_back(q);
       end else if (f.kind == RSP_COMP) begin
         q.comp = 1;
+        q.comp_cycle = now;
+        if (q.copy == COPY_AFTER_COMP) queue_copy(q);
         release_acks();
+      end
+    endfunction
+
+    // Send a write's line again with its bytes inverted, as flits the model does not see
+    function void queue_copy(clb_hn_ioreq q);
+      for (int b = 0; b < beats; b++) begin
+        raw_dat_t r;
+        r.f.dbid = DBID_W'(q.dbid);
+        r.f.beat = BEAT_NUM_W'(b);
+        r.f.last = b == beats - 1;
+        r.data = beat_of(~q.wdata, b, dw);
+        r.be = be_of(q.wbe, b, dw);
+        r.q = q;
+        raw_dat.push_back(r);
       end
     endfunction
 
@@ -1097,16 +1154,26 @@ package clb_hn_agent_pkg;
       o_raw = 0;
 
       // A made-up flit takes a credit when the port holds one, and goes without one otherwise
-      if (raw_req.size() != 0 || raw_rsp.size() != 0) begin
+      if (raw_req.size() != 0 || raw_rsp.size() != 0 || raw_dat.size() != 0) begin
         o_raw = 1;
         if (raw_req.size() != 0) begin
           o_req_v = 1;
           o_req = raw_req.pop_front();
           if (cr_req.held != 0) cr_req.take();
-        end else begin
+        end else if (raw_rsp.size() != 0) begin
           o_rsp_v = 1;
           o_rsp = raw_rsp.pop_front();
           if (cr_rsp.held != 0) cr_rsp.take();
+        end else begin
+          raw_dat_t r;
+          r = raw_dat.pop_front();
+          o_dat_v = 1;
+          o_dat = r.f;
+          o_dat_data = r.data;
+          o_dat_be = r.be;
+          if (r.f.beat == 0) r.q.copy_cycle = now + 1;
+          if (cr_dat.held != 0) cr_dat.take();
+          else raw_uncredited++;
         end
         o_rsp_lcrd[0] = rx_rsp[0].pulse();
         o_rsp_lcrd[1] = rx_rsp[1].pulse();
@@ -1142,6 +1209,8 @@ package clb_hn_agent_pkg;
         cr_dat.take();
         dat_beat++;
         if (dat_beat == beats) begin
+          dat_q[0].data_cycle = now + 1;
+          if (dat_q[0].copy == COPY_AFTER_DATA) queue_copy(dat_q[0]);
           void'(dat_q.pop_front());
           dat_beat = 0;
         end
