@@ -306,6 +306,47 @@ module clb_hn_tb
     end
   end
 
+  // Outputs low in every reset cycle, the first one included, for the tests that turn this on. The
+  // outputs are read in the active region of the edge, before the edge updates any register, so the
+  // first cycle shows what the home drives before it has sampled the reset. Unknown bits count as high.
+  bit     reset_check_on;
+  longint reset_cycles_checked;
+  longint reset_first_cycles_checked;
+
+  function automatic string outputs_not_low();
+    string s;
+    s = "";
+    if (io_rxrsp_valid !== '0) s = {s, $sformatf(" o_io_rxrsp_valid %b", io_rxrsp_valid)};
+    if (io_rxdat_valid !== '0) s = {s, $sformatf(" o_io_rxdat_valid %b", io_rxdat_valid)};
+    if (io_txreq_lcrd !== '0) s = {s, $sformatf(" o_io_txreq_lcrd %b", io_txreq_lcrd)};
+    if (io_txdat_lcrd !== '0) s = {s, $sformatf(" o_io_txdat_lcrd %b", io_txdat_lcrd)};
+    if (io_txrsp_lcrd !== '0) s = {s, $sformatf(" o_io_txrsp_lcrd %b", io_txrsp_lcrd)};
+    if (cpu_rxrsp_valid !== '0) s = {s, $sformatf(" o_cpu_rxrsp_valid %b", cpu_rxrsp_valid)};
+    if (cpu_rxdat_valid !== '0) s = {s, $sformatf(" o_cpu_rxdat_valid %b", cpu_rxdat_valid)};
+    if (cpu_rxsnp_valid !== '0) s = {s, $sformatf(" o_cpu_rxsnp_valid %b", cpu_rxsnp_valid)};
+    if (cpu_txreq_lcrd !== '0) s = {s, $sformatf(" o_cpu_txreq_lcrd %b", cpu_txreq_lcrd)};
+    if (cpu_txdat_lcrd !== '0) s = {s, $sformatf(" o_cpu_txdat_lcrd %b", cpu_txdat_lcrd)};
+    if (cpu_txrsp_lcrd !== '0) s = {s, $sformatf(" o_cpu_txrsp_lcrd %b", cpu_txrsp_lcrd)};
+    if (m_awvalid !== 1'b0) s = {s, $sformatf(" o_m_awvalid %b", m_awvalid)};
+    if (m_wvalid !== 1'b0) s = {s, $sformatf(" o_m_wvalid %b", m_wvalid)};
+    if (m_arvalid !== 1'b0) s = {s, $sformatf(" o_m_arvalid %b", m_arvalid)};
+    if (m_rready !== 1'b0) s = {s, $sformatf(" o_m_rready %b", m_rready)};
+    if (m_bready !== 1'b0) s = {s, $sformatf(" o_m_bready %b", m_bready)};
+    if (pready !== 1'b0) s = {s, $sformatf(" o_pready %b", pready)};
+    return s;
+  endfunction
+
+  always @(posedge clk) begin
+    if (reset_check_on && rst_n !== 1'b1) begin
+      string high;
+      reset_cycles_checked++;
+      if (!rst_seen) reset_first_cycles_checked++;
+      high = outputs_not_low();
+      if (high != "")
+        tb_error($sformatf("%s reset cycle, outputs not low:%s", rst_seen ? "later" : "first", high));
+    end
+  end
+
   // APB without wait states
   always @(posedge clk) if (rst_n && psel && penable && !pready) tb_error("PREADY low in an APB access phase");
 
@@ -398,6 +439,7 @@ module clb_hn_tb
   `include "clb_hn_tests_review.svh"
   `include "clb_hn_tests_cex.svh"
   `include "clb_hn_tests_mut.svh"
+  `include "clb_hn_tests_rules.svh"
 
   // Watchdog
   always @(posedge clk) begin
@@ -420,6 +462,7 @@ module clb_hn_tb
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hn_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
+    reset_check_on = reset_check_test(test_name);
     void'($urandom(seed));
     build_env();
     $display("TEST %s starting (DATA_W %0d, NUM_IO %0d, NUM_CPU %0d, NUM_HT %0d, NUM_EVT %0d, SF %0d x %0d, seed %0d)",
@@ -433,6 +476,7 @@ module clb_hn_tb
     if (!found) run_review_test(test_name, found);
     if (!found) run_cex_test(test_name, found);
     if (!found) run_mut_test(test_name, found);
+    if (!found) run_rules_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
