@@ -306,10 +306,11 @@ module clb_hn_tb
     end
   end
 
-  // Outputs low in every reset cycle, the first one included, for the tests that turn this on. The
-  // outputs are read in the active region of the edge, before the edge updates any register, so the
-  // first cycle shows what the home drives before it has sampled the reset. Unknown bits count as high.
+  // Name the outputs that are not low in a reset cycle, and count the cycles, for the tests that turn this
+  // on. The outputs are read in the active region of the edge, before the edge updates any register, so
+  // the first cycle shows what the home drives before it has sampled the reset.
   bit     reset_check_on;
+  bit     reset_before = 1'b0;
   longint reset_cycles_checked;
   longint reset_first_cycles_checked;
 
@@ -337,13 +338,14 @@ module clb_hn_tb
   endfunction
 
   always @(posedge clk) begin
+    reset_before <= rst_n !== 1'b1;
     if (reset_check_on && rst_n !== 1'b1) begin
       string high;
       reset_cycles_checked++;
-      if (!rst_seen) reset_first_cycles_checked++;
+      if (!reset_before) reset_first_cycles_checked++;
       high = outputs_not_low();
       if (high != "")
-        tb_error($sformatf("%s reset cycle, outputs not low:%s", rst_seen ? "later" : "first", high));
+        tb_error($sformatf("%s reset cycle, outputs not low:%s", reset_before ? "later" : "first", high));
     end
   end
 
