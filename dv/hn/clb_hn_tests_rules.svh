@@ -173,7 +173,10 @@
     longint start;
     longint ar_start;
     longint served;
+    longint taken;
+    longint changed;
     longint after;
+    longint credits[$];
     int answer[2];
     bit acked;
     int hold;
@@ -225,18 +228,26 @@
     // and each one misses and reads memory once. The ReadUnique cannot go through before a read that
     // fills the set has ended, which needs that read's CompAck. A memory read seen before the first
     // CompAck therefore belongs to a request taken while the ReadUnique was parked, so the count allows
-    // no slack over 1,024, and a stream this long reaches exactly 1,024.
+    // no slack over 1,024, and a stream this long reaches exactly 1,024. The TXREQ credits returned
+    // since the stream started count the same requests from their queues.
     ar_start = slave.ar_count;
+    foreach (ios[p]) credits.push_back(ios[p].cr_req.pulses);
     park_stream_on = 1;
     fork
       park_stream(SET_STREAM);
     join_none
     served = 0;
+    taken = 0;
+    changed = cycle;
     acked = 0;
     while (!acked && cycle - start < hold + 1000) begin
       @(negedge clk);
       foreach (fill[i]) if (fill[i].done) acked = 1;
-      if (!acked) served = slave.ar_count - ar_start;
+      if (acked) break;
+      if (slave.ar_count - ar_start != served) changed = cycle;
+      served = slave.ar_count - ar_start;
+      taken = 0;
+      foreach (ios[p]) taken += ios[p].cr_req.pulses - credits[p];
       if (cycle % 1000 == 0) $display("[%0d] %0d newer requests served while the ReadUnique is parked", cycle, served);
     end
     if (!acked) begin
@@ -244,13 +255,17 @@
       park_stream_on = 0;
       return;
     end
-    $display("[%0d] first held CompAck; %0d newer requests had their memory read before it", cycle, served);
+    $display("[%0d] first held CompAck; before it %0d newer requests had their memory read and %0d TXREQ credits came back, the last read at %0d",
+             cycle, served, taken, changed);
     if (parked.rbeats != 0) tb_error("the ReadUnique had data before any way of its set was released");
-    if (served > BOUND)
-      tb_error($sformatf("%0d requests newer than the parked ReadUnique were served while it could not go through, bound %0d",
-                         served, BOUND));
+    if (served > BOUND || taken > BOUND)
+      tb_error($sformatf("%0d requests newer than the parked ReadUnique were served (%0d credits returned) while it could not go through, bound %0d",
+                         served, taken, BOUND));
+    else if (served < BOUND && cycle - changed > 200)
+      tb_error($sformatf("new requests paused after %0d newer requests (%0d credits returned), while the pause starts once %0d were taken",
+                         served, taken, BOUND));
     else if (served < BOUND)
-      tb_error($sformatf("only %0d newer requests were served before the first CompAck, so the bound of %0d was not reached",
+      tb_error($sformatf("testbench: the stream reached only %0d newer requests before the first CompAck, short of the bound of %0d",
                          served, BOUND));
 
     // The ReadUnique goes through, and new requests are taken again
