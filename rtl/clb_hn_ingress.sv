@@ -51,8 +51,9 @@ module clb_hn_ingress
   localparam int TREE_LEVELS = $clog2(NUM_HT);
   localparam int TREE_W = 1 << TREE_LEVELS;
 
-  // New requests are held back while a request that parked and has not gone through is this many
-  // acceptances old. This keeps every stamp comparison inside half the stamp range.
+  // New requests are held back once this many were taken after a request that parked and has not
+  // gone through. Its own take counts in the age, hence the strict compare. This keeps every stamp
+  // comparison inside half the stamp range.
   localparam int STAMP_W = 12;
   localparam logic [STAMP_W-1:0] STAMP_LIMIT = STAMP_W'(1) << (STAMP_W - 2);
 
@@ -365,8 +366,8 @@ module clb_hn_ingress
     for (int k = 0; k < NUM_WAIT; k++) begin
       logic [STAMP_W-1:0] age;
       age          = stamp_r - wait_stamp[k];
-      wait_past[k] = wait_valid[k] && (age >= STAMP_LIMIT);
-      wait_edge[k] = wait_valid[k] && (age == STAMP_LIMIT - 1'b1);
+      wait_past[k] = wait_valid[k] && (age > STAMP_LIMIT);
+      wait_edge[k] = wait_valid[k] && (age == STAMP_LIMIT);
     end
   end
 
@@ -468,7 +469,7 @@ module clb_hn_ingress
   always_comb begin
     parked_late = 1'b0;
     for (int t = 0; t < NUM_HT; t++) begin
-      if (parked_r[t] && ((stamp_r - stamp_of_r[t]) >= STAMP_LIMIT)) begin
+      if (parked_r[t] && ((stamp_r - stamp_of_r[t]) > STAMP_LIMIT)) begin
         parked_late = 1'b1;
       end
     end
