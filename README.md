@@ -258,8 +258,8 @@ are listed in `tools/README.rst`.
 | Branch coverage of the RTL | 90% | 97.7% (large), 97.7% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +61.0 ps by the layout estimate, +57.5 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 196,167, of which 40,121 registers | area 37,529.0 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +38.3 ps by the layout estimate, +51.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 201,882, of which 40,136 registers | area 37,999.0 um2 | `make synth` |
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
@@ -296,7 +296,7 @@ say how many contexts the eight streams use, so both cases are measured.
 | WriteUniqueFull that misses, request flit to WriteGrant | at most 8 cycles | 6 (large), 6 (small) | zero load (`hn_perf_latency`) | `make test` |
 | ReadShared on a unique holder, request flit to snoop flit | at most 8 cycles | 7 (large), 7 (small) | zero load (`hn_perf_latency`) | `make test` |
 | Memory RLAST to the requester's last data flit | at most 6 cycles | 6 (large), 8 (small, missed) | zero load, credits available (`hn_h4_rlast_to_last_flit`) | `make test` |
-| Allocating cache misses into full sets | at least 90% of one read every 4 cycles over four caches | 77.8% (missed), longest wait 1,562 cycles | large build, 16 warm sets, every victim dirty, memory read latency 60 to 140 and write response 20 to 60 (`hn_h3_full_sets_dirty_victims`) | `make test` |
+| Allocating cache misses into full sets | at least 90% of one read every 4 cycles over four caches | 77.2% (missed), longest wait 1,509 cycles | large build, 16 warm sets, every victim dirty, memory read latency 60 to 140 and write response 20 to 60 (`hn_h3_full_sets_dirty_victims`) | `make test` |
 | Bridge in front, reads | 95% of peak | 100.0% | `clb_top` large on one I/O port, 8 IDs, aligned INCR16, memory read latency 60 to 140, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_read_bw`) | `make test` |
 | Bridge in front, ordered writes | 90% of peak | 100.0% | one ID in strong mode, the home's own grants, memory write response 20 to 60, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_write_bw`) | `make test` |
 | Bridge in front, full duplex | 90% each way | reads 83.6%, writes 82.1% (missed) | the bridge's duplex traffic, the same latencies (`hn_chain_perf_duplex`) | `make test` |
@@ -354,20 +354,20 @@ The full-size design is synthesized and timed by `make synth`. It has about 200,
 `make pnr` lays out a reduced build from the same `syn/config.mk` and `syn/constraints.sdc`
 (`CLB_SIZE=reduced`): DATA_W=256, NUM_RD=18, NUM_WR=8, NUM_REGIONS=2. That is the smallest size that
 keeps the 256-bit data path and maps both buffers to fakeram7_64x256 macros (seven macros, placed with
-their halo). The reset is timed from the clock tree on. The layout took 12 min 16 s on two cores
-(`PNR_CORES=2`) and 3 min 16 s on four (`PNR_CORES=4`) with the machine otherwise lightly loaded.
+their halo). The reset is timed from the clock tree on. The layout took 1 min 40 s on four cores
+(`PNR_CORES=4`), after 7 s of synthesis, with the machine otherwise lightly loaded.
 
 | Figure | Required | Measured | Target of make |
 |---|---|---|---|
-| Cells after layout | none | 70,415 standard cells, 7 RAM macros (55,588 after synthesis, 14,206 of them registers) | `make pnr` |
-| Area and utilization | none | 9,466.5 um2 of cells, 10,892.7 um2 of macros, 43.2% | `make pnr` |
-| Routed nets, router DRC | all routed, no violation | 72,789 of 72,789, 0 | `make pnr` |
-| Setup slack, WC and BC | 0 ps or more | +342.9 ps and +767.0 ps, no negative slack | `make pnr` |
-| Hold slack, WC and BC | 0 ps or more | +62.5 ps and +9.0 ps, no negative slack | `make pnr` |
-| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 19 s on four threads | `make eq` |
+| Cells after layout | none | 70,137 standard cells, 7 RAM macros (55,490 after synthesis, 14,213 of them registers) | `make pnr` |
+| Area and utilization | none | 9,442.2 um2 of cells, 10,892.7 um2 of macros, 43.1% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 72,505 of 72,505, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +450.4 ps and +800.5 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +65.6 ps and +7.5 ps, no negative slack | `make pnr` |
+| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 12 s on four threads | `make eq` |
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
-| Control outputs after reset, from X | all known | all known from the third clock edge of reset | `make gls` |
+| Control outputs after reset, from X | all known | all known from the third clock edge of reset, and every valid, ready and link credit low in every reset cycle | `make gls` |
 
 The system MMU has 122,956 cells at its large build, so `make pnr` lays out a reduced build from the
 same `syn/config.mk` and `syn/constraints.sdc` (`CLB_TOP=clb_mmu_top`, `CLB_SIZE=reduced`):
@@ -407,9 +407,9 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 
 ## Known issues
 
-- The home node misses its budget for allocating cache misses into full sets: 77.8% of the offered
-  rate against 90% in the large build, with 260 of 600 reads parked and one read waiting 1,562 cycles
-  against the test's bound of 1,000. The small build, offered half the rate, has one wait of 1,115
+- The home node misses its budget for allocating cache misses into full sets: 77.2% of the offered
+  rate against 90% in the large build, with 194 parks counted and one read waiting 1,509 cycles
+  against the test's bound of 1,000. The small build, offered half the rate, has one wait of 1,148
   cycles (`hn_h3_full_sets_dirty_victims`, `known-fail` in both builds).
 - In the home node's small build, memory RLAST to the requester's last data flit takes 8 cycles
   against 6, because a line has four beats at DATA_W 128 (`hn_h4_rlast_to_last_flit`, `known-fail`).
@@ -426,6 +426,10 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 - Each source of the home node's error record reports one error a cycle (every port, the trackers and
   the snoop unit). Other unexpected flits of that cycle are dropped without setting their port's
   sticky STATUS bit.
+- While many cache reads are parked, every tracker that ends wakes all of them, and their new
+  lookups hold back new requests. With 12 reads parked across three full sets, I/O ReadOnce requests
+  were served about once every 60 cycles in a scratch run of the large build. No listed test measures
+  it.
 - Requests hold at most NUM_HT - NUM_EVT - 1 home trackers (119 in the large build), one fewer than
   the NUM_EVT reserve alone would leave, because an eviction tracker taken in the same cycle cannot
   gate the port queues in time.
@@ -443,7 +447,7 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
   states this as a rule for the masters, and `test_pend_held_reads_one_free` runs the largest legal
   case.
-- The reduced layout has 55,588 cells after synthesis, above the 40,000 cells at which a block is laid
+- The reduced layout has 55,490 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
 - The whole-bridge checks of `make formal` are bounded. The whole-bridge read order check is not in
@@ -456,7 +460,9 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
   and the finish of a failing line (`wr_failtime`, 9 cycles) are proved, but the request stage
   (`wr_reqtime`) is not: a bound of 16 cycles failed its induction step, and 24 cycles did not finish
   in 5 minutes. The "gets one response" half is therefore proved from the B table and the R
-  sequencer onward only.
+  sequencer onward only. That a held write resend keeps its class credit until the link takes it,
+  and so goes to the write that was oldest when it was first offered, is argued from the link's
+  credit count and not proved.
 - The whole-bridge `acktime` check bounds the CompAck wait at 8 cycles to a depth of 28 steps, but the
   unit proofs support 14 cycles at the ports for four write trackers only. In the full-size builds,
   due CompAcks are sent in round-robin order of their write trackers, so a due CompAck waits for at
