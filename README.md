@@ -199,27 +199,18 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of the six properties of the bridge and the MMU, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)); the home node has no proofs yet |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge), `dv/mutants/mmu_mutants.tsv` (MMU) and `dv/mutants/hn_mutants.tsv` (home node) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command. On a clean clone of this version with
-an empty HOME, it passed in 24 min 57 s on this 8-core machine, using 104 minutes of CPU time, and in
-56 min 22 s pinned to two cores (`taskset -c 0,1`). The two runs started together, so the 8-core run
-shared its cores with the two-core run, and the two-core run shared cores 0 and 1 with the other for
-its first 25 minutes. Both times are therefore on the high side. In the 8-core run
-`make formal` took 5 min 41 s with its four jobs. The version before the MMU's coverage and proofs
-were added took 38 min 36 s on eight cores.
-
-With the home node added, `.ci/run` was started on two clean clones with an empty HOME that overlapped,
-one pinned to six cores (`taskset -c 2-7`) and one to two (`taskset -c 0,1`, on the version before
-the last four home node tests and nine mutant rows). The six-core run passed lint, test, elab and coverage in about 40 minutes and was in `make formal`, whose proofs were passing, 51 minutes after its start when this version was made. The two-core run passed lint, test and
-elab in about 36 minutes and was still in `make coverage` 73 minutes after its start when this
-version was made, so its total was not measured. The home node adds about 16 CPU-minutes of tests
-and about 20 of mutants to the 56 min 22 s above, so the two-core total is likely above the 100
-minutes within which CI must finish (see [Known issues](#known-issues)).
+`.ci/run` installs what these need and runs the same command. On two clean clones of this version
+with an empty HOME, taken before the last changes to this README and started together, it passed in 31 min 17 s pinned to six cores
+(`taskset -c 2-7`) and in 60 min 45 s pinned to the other two (`taskset -c 0,1`), within the 100
+minutes that CI is allowed on a two-core machine. The two runs shared the machine's memory and
+caches for the first 31 minutes, so the two-core time is on the high side. On two cores, `make test`
+took about 11 minutes, `make coverage` about 29, `make formal` about 13 and `make mutants` about 7.
 
 Three changes keep that time down:
 
 - When `make test` and `make coverage` run in one make call, as in CI, `make test` leaves to
   coverage the runs that coverage makes in Verilator (the first listed seed of each test and build,
-  312 of 419 runs), and coverage judges them against their lists. Each of these runs is therefore
+  320 of 516 runs), and coverage judges them against their lists. Each of these runs is therefore
   made once. Runs from a random initial state stay in the simulator, which runs them in four states.
   `make test` on its own still runs every listed run in the simulator.
 - The random soaks (`test_random`, `test_random_strong` and both W-after-R soaks) run 200
@@ -252,8 +243,8 @@ are listed in `tools/README.rst`.
 | AR to first TXREQ at zero load | at most 6 cycles | 5 (large), 5 (small) | `test_latency` | `make test` |
 | AW to first TXREQ at zero load, W with AW | at most 6 cycles | 5 (large), 6 (small) | `test_latency` | `make test` |
 | Read bandwidth, large build | 95% of peak | 99.9% | 8 IDs, aligned INCR16, latency 60 to 140, no retries (`perf_read_bw`) | `make test` |
-| Ordered write bandwidth | 90% of peak | 95.5% to 96.2% (large), 95.5% to 96.0% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
-| Full duplex, large build | none | reads 95.5%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
+| Ordered write bandwidth | 90% of peak | 95.2% to 95.5% (large), 95.1% to 95.5% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
+| Full duplex, large build | none | reads 95.2%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
 | Line coverage of the RTL | 90% | 99.8% (large), 99.8% (small) | first listed seed of each test, no `perf_` tests, merged per build | `make coverage` |
 | Branch coverage of the RTL | 90% | 97.7% (large), 97.7% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
@@ -433,10 +424,6 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 - Requests hold at most NUM_HT - NUM_EVT - 1 home trackers (119 in the large build), one fewer than
   the NUM_EVT reserve alone would leave, because an eviction tracker taken in the same cycle cannot
   gate the port queues in time.
-- The two-core time of CI with the home node was not measured to the end, and it is likely above
-  the 100 minutes within which CI must finish. The home node's mutants that end on the testbench's
-  watchdog (60,000 cycles) and its large-build runs, each of which spends 10 to 15 s on the snoop
-  filter sweep, are the largest items to trim.
 - The home node has no line or branch coverage run, no formal proofs, no synthesis and no layout yet.
   The ingress rate of one request a cycle is not measured by a test. The home node's tests inject no
   data flit beyond a line, predict PARK_COUNT only in `hn_cex_victim_recorded`, and check
