@@ -11,6 +11,11 @@
   longint b_cycles[$];
   bit     check_reset_outputs = 1'b1;
 
+  // Reset cycles checked: in all, in the current reset, and the first cycles of resets
+  int     reset_watch_cycles;
+  int     reset_watch_run;
+  int     reset_watch_first;
+
   function automatic void sb_reset();
     ack_seen = u_home.ack_log.size();
   endfunction
@@ -32,6 +37,9 @@
       // Check outputs low in every reset cycle, the first included. Unknown values fail too, as the
       // power-up state is X in four-state runs and random in the randinit runs.
       if (check_reset_outputs) begin
+        reset_watch_run++;
+        reset_watch_cycles++;
+        if (reset_watch_run == 1) reset_watch_first++;
         if ({awready, wready, arready, pready} !== 4'b0)
           tb_error($sformatf("a ready is high in reset (aw %0b w %0b ar %0b p %0b)", awready, wready,
                              arready, pready));
@@ -42,6 +50,8 @@
           tb_error($sformatf("a link credit is returned in reset (rxrsp %b rxdat %b)", rxrsp_lcrd, rxdat_lcrd));
       end
     end else begin
+      reset_watch_run = 0;
+
       // Address handshakes, writes first so that a same-cycle write counts as older
       if (awvalid && awready) begin
         aw_hs_cycles.push_back(cycle);

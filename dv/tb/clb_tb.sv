@@ -360,27 +360,4 @@ module clb_tb
     end
   end
 
-  // Valid and credit outputs in reset, sampled at the edge that ends each reset cycle
-  // This block stands after the dispatcher because the simulator seeds each process by its place in
-  // the module. Placed earlier, it would change the traffic of every seed.
-  always @(posedge clk) begin
-    if (test_name == "link_reset_first_cycle" && rst_n === 1'b0) begin
-      string high;
-      reset_watch_run++;
-      reset_watch_cycles++;
-      if (reset_watch_run == 1) reset_watch_first++;
-      high = "";
-      if (bvalid !== 1'b0) high = {high, $sformatf(" o_bvalid %b", bvalid)};
-      if (rvalid !== 1'b0) high = {high, $sformatf(" o_rvalid %b", rvalid)};
-      if (txreq_valid !== 1'b0) high = {high, $sformatf(" o_txreq_valid %b", txreq_valid)};
-      if (txdat_valid !== 1'b0) high = {high, $sformatf(" o_txdat_valid %b", txdat_valid)};
-      if (txrsp_valid !== 1'b0) high = {high, $sformatf(" o_txrsp_valid %b", txrsp_valid)};
-      if (rxrsp_lcrd !== '0) high = {high, $sformatf(" o_rxrsp_lcrd %b", rxrsp_lcrd)};
-      if (rxdat_lcrd !== 1'b0) high = {high, $sformatf(" o_rxdat_lcrd %b", rxdat_lcrd)};
-      if (high != "") tb_error($sformatf("reset cycle %0d of this reset, outputs not low:%s", reset_watch_run, high));
-    end else begin
-      reset_watch_run = 0;
-    end
-  end
-
 endmodule

@@ -932,11 +932,6 @@
     end
   endtask
 
-  // Reset cycles seen by the reset output check of the testbench
-  int reset_watch_cycles;
-  int reset_watch_first;
-  int reset_watch_run;
-
   // Reset in a cycle with outputs high, and at power-up
   task automatic link_reset_first_cycle();
     string what[5];
