@@ -296,20 +296,10 @@ module clb_hn_tb
            |cpu_txrsp_lcrd;
   endfunction
 
-  // Check outputs low in every reset cycle, the first included, where an unknown value fails too
-  always @(posedge clk) begin
-    if (!rst_n && env_ready) begin
-      if ({io_rxrsp_valid, io_rxdat_valid, cpu_rxrsp_valid, cpu_rxdat_valid, cpu_rxsnp_valid} !== '0 ||
-          {io_txreq_lcrd, io_txdat_lcrd, io_txrsp_lcrd, cpu_txreq_lcrd, cpu_txdat_lcrd, cpu_txrsp_lcrd} !== '0 ||
-          {m_awvalid, m_wvalid, m_arvalid, m_rready, m_bready, pready} !== '0)
-        tb_error("a valid, credit or ready output of the home is high during reset");
-    end
-  end
-
-  // Name the outputs that are not low in a reset cycle, and count the cycles, for the tests that turn this
-  // on. The outputs are read in the active region of the edge, before the edge updates any register, so
-  // the first cycle shows what the home drives before it has sampled the reset.
-  bit     reset_check_on;
+  // Check outputs low in every reset cycle, the first included, where an unknown value fails too.
+  // The outputs are read in the active region of the edge, before the edge updates any register, so
+  // the first cycle shows what the home drives before it has sampled the reset. The checked cycles are
+  // counted for the reset tests.
   bit     reset_before = 1'b0;
   longint reset_cycles_checked;
   longint reset_first_cycles_checked;
@@ -339,7 +329,7 @@ module clb_hn_tb
 
   always @(posedge clk) begin
     reset_before <= rst_n !== 1'b1;
-    if (reset_check_on && rst_n !== 1'b1) begin
+    if (rst_n !== 1'b1 && env_ready) begin
       string high;
       reset_cycles_checked++;
       if (!reset_before) reset_first_cycles_checked++;
@@ -464,7 +454,6 @@ module clb_hn_tb
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hn_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
-    reset_check_on = reset_check_test(test_name);
     void'($urandom(seed));
     build_env();
     $display("TEST %s starting (DATA_W %0d, NUM_IO %0d, NUM_CPU %0d, NUM_HT %0d, NUM_EVT %0d, SF %0d x %0d, seed %0d)",

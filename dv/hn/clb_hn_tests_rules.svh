@@ -1,9 +1,5 @@
 // Home node tests of reset outputs, repeated write data and the parking pause
 
-  function automatic bit reset_check_test(input string name);
-    return name == "hn_reset_first_cycle";
-  endfunction
-
   // Outputs in the first reset cycle, at power-up and with reset asserted in mid-traffic
   task automatic test_reset_first_cycle();
     laddr_t ls[$];
