@@ -287,7 +287,7 @@ say how many contexts the eight streams use, so both cases are measured.
 | WriteUniqueFull that misses, request flit to WriteGrant | at most 8 cycles | 6 (large), 6 (small) | zero load (`hn_perf_latency`) | `make test` |
 | ReadShared on a unique holder, request flit to snoop flit | at most 8 cycles | 7 (large), 7 (small) | zero load (`hn_perf_latency`) | `make test` |
 | Memory RLAST to the requester's last data flit | at most 6 cycles | 6 (large), 8 (small, missed) | zero load, credits available (`hn_h4_rlast_to_last_flit`) | `make test` |
-| Allocating cache misses into full sets | at least 90% of one read every 4 cycles over four caches | 77.2% (missed), longest wait 1,509 cycles | large build, 16 warm sets, every victim dirty, memory read latency 60 to 140 and write response 20 to 60 (`hn_h3_full_sets_dirty_victims`) | `make test` |
+| Allocating cache misses into full sets | at least 90% of one read every 4 cycles over four caches | 77.8% (missed), longest wait 1,562 cycles | large build, 16 warm sets, every victim dirty, memory read latency 60 to 140 and write response 20 to 60 (`hn_h3_full_sets_dirty_victims`) | `make test` |
 | Bridge in front, reads | 95% of peak | 100.0% | `clb_top` large on one I/O port, 8 IDs, aligned INCR16, memory read latency 60 to 140, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_read_bw`) | `make test` |
 | Bridge in front, ordered writes | 90% of peak | 100.0% | one ID in strong mode, the home's own grants, memory write response 20 to 60, 2,000 beats after 1,000 of warm-up (`hn_chain_perf_write_bw`) | `make test` |
 | Bridge in front, full duplex | 90% each way | reads 83.6%, writes 82.1% (missed) | the bridge's duplex traffic, the same latencies (`hn_chain_perf_duplex`) | `make test` |
@@ -398,9 +398,9 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 
 ## Known issues
 
-- The home node misses its budget for allocating cache misses into full sets: 77.2% of the offered
-  rate against 90% in the large build, with 194 parks counted and one read waiting 1,509 cycles
-  against the test's bound of 1,000. The small build, offered half the rate, has one wait of 1,148
+- The home node misses its budget for allocating cache misses into full sets: 77.8% of the offered
+  rate against 90% in the large build, with 260 of 600 reads parked and one read waiting 1,562 cycles
+  against the test's bound of 1,000. The small build, offered half the rate, has one wait of 1,115
   cycles (`hn_h3_full_sets_dirty_victims`, `known-fail` in both builds).
 - In the home node's small build, memory RLAST to the requester's last data flit takes 8 cycles
   against 6, because a line has four beats at DATA_W 128 (`hn_h4_rlast_to_last_flit`, `known-fail`).
