@@ -199,12 +199,14 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of the six properties of the bridge and the MMU, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)); the home node has no proofs yet |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge), `dv/mutants/mmu_mutants.tsv` (MMU) and `dv/mutants/hn_mutants.tsv` (home node) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command. On two clean clones of this version
-with an empty HOME, taken before the last changes to this README and started together, it passed in 31 min 17 s pinned to six cores
-(`taskset -c 2-7`) and in 60 min 45 s pinned to the other two (`taskset -c 0,1`), within the 100
-minutes that CI is allowed on a two-core machine. The two runs shared the machine's memory and
-caches for the first 31 minutes, so the two-core time is on the high side. On two cores, `make test`
-took about 11 minutes, `make coverage` about 29, `make formal` about 13 and `make mutants` about 7.
+`.ci/run` installs what these need and runs the same command. On a clean clone of this version with
+an empty HOME, it passed in 24 min 54 s on this 8-core machine. Two clean clones of the version
+before the last testbench changes (which merged two duplicate reset output checks), started
+together, passed in 31 min 17 s pinned to six cores (`taskset -c 2-7`) and in 60 min 45 s pinned to
+the other two (`taskset -c 0,1`), within the 100 minutes that CI is allowed on a two-core machine.
+Those two runs shared the machine's memory and caches for the first 31 minutes, so the two-core
+time is on the high side. On two cores, `make test` took about 11 minutes, `make coverage` about 29,
+`make formal` about 13 and `make mutants` about 7.
 
 Three changes keep that time down:
 
