@@ -459,6 +459,12 @@ never receives its line, because a flit is taken only as the next beat of its pa
 packet is open), so its later flits are dropped as well. It stays outstanding until the next reset,
 which is the only way to recover it. Reads of other transactions go on normally.
 
+A read has been answered once a data flit with its transaction ID is sampled on RXDAT after its
+request was sent, whether or not the bridge has taken that flit from its RXDAT buffer yet. A Retry of
+an answered read is in the wrong state, and so is a Retry sampled in the same cycle as the read's
+first flit. Such a Retry is dropped, sets LINK_ERR and is not counted, so a later CreditGrant that
+no other Retry of its class answers is dropped as well. The read completes with its data.
+
 Requests that meet
 ------------------
 
