@@ -452,6 +452,12 @@ Retry outstanding, and a response for a tracker in the wrong state (for example 
 a Comp before the WriteGrant, a Retry of a request sent with allow-retry clear, read data for a read
 that was not sent).
 
+A response is judged against what the home could have seen when the response was sampled. A
+response or read data flit sampled at or before the clock edge at which the home samples its request
+on TXREQ (for a re-sent request, the re-send) is in the wrong state. So is a Comp sampled at or
+before the edge at which the home samples the last TXDAT flit of its write. A request whose only
+response was dropped stays outstanding until the next reset.
+
 Read data that breaks into the packet of another read is handled the same way. While the flits of one
 line are arriving, a flit with another transaction ID is dropped as stray, its RXDAT credit is
 returned and LINK_ERR is set. The line under way completes normally. The read whose flit was stray
@@ -459,8 +465,9 @@ never receives its line, because a flit is taken only as the next beat of its pa
 packet is open), so its later flits are dropped as well. It stays outstanding until the next reset,
 which is the only way to recover it. Reads of other transactions go on normally.
 
-A read has been answered once a data flit with its transaction ID is sampled on RXDAT after its
-request was sent, whether or not the bridge has taken that flit from its RXDAT buffer yet. A Retry of
+A read has been answered once a data flit with its transaction ID is sampled on RXDAT after the
+edge at which the home samples its request, whether or not the bridge has taken that flit from its
+RXDAT buffer yet. A Retry of
 an answered read is in the wrong state, and so is a Retry sampled in the same cycle as the read's
 first flit. Such a Retry is dropped, sets LINK_ERR and is not counted, so a later CreditGrant that
 no other Retry of its class answers is dropped as well. The read completes with its data.
