@@ -577,6 +577,10 @@ A line must carry every beat, with ``last`` set on beat BEATS - 1 and on no othe
 line (a WriteBack's data marked cancel) may end early, and the home accepts it when ``last`` is set
 on any beat, which ends the line there. A flit that breaks both TXDAT rules is recorded as BAD_ID.
 
+Snoop data is judged against its snoop's response as the port sampled it. A snoop data flit sampled in
+the same cycle as a SnpResp that announces no data for its snoop, or in any later cycle, is BAD_ID,
+even while the home has not yet acted on that response.
+
 The error record takes at most one error per source in a cycle, and this is a limit of the design.
 Each port reports one, taking TXREQ first, then TXDAT, then TXRSP. The trackers report one, a memory
 write error ahead of an unexpected CompAck, and among CompAcks the lowest port. The snoop unit
