@@ -107,6 +107,9 @@ module clb_hn_cpu_port
   logic                 dat_have;
   logic                 dat_snoop;
   logic [NUM_HT-1:0]    dat_open;
+  logic                 close_now;
+  logic                 close_held;
+  logic                 dat_shut;
   logic                 dat_accept;
   logic [HT_IDX_W-1:0]  dat_htid;
   hn_err_kind_e         dat_err_kind;
@@ -209,6 +212,14 @@ module clb_hn_cpu_port
   assign dat_snoop = (i_txdat.kind == CDAT_SNOOP);
   assign dat_open  = dat_snoop ? i_snpdat_open : i_wdat_open;
 
+  // Refuse snoop data behind a SnpResp without data for the same snoop. The snoop unit clears its
+  // pending bit two edges after this port samples the response (snprsp_r, then pend_r), so both the
+  // response sampled with the flit and the one held in snprsp_r are compared here.
+  assign close_now  = rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data &&
+    (i_txrsp.id == i_txdat.id);
+  assign close_held = snprsp_valid_r && !snprsp_r.data && (DBID_W'(snprsp_r.htid) == i_txdat.id);
+  assign dat_shut   = dat_snoop && (close_now || close_held);
+
   clb_hn_io_beat #(
     .DATA_W(DATA_W),
     .NUM_HT(NUM_HT)
@@ -222,6 +233,7 @@ module clb_hn_cpu_port
     .i_cancel  (!dat_snoop && i_txdat.cancel),
     .i_open    (dat_open),
     .i_live    (i_wdat_open | i_snpdat_open),
+    .i_shut    (dat_shut),
     .o_accept  (dat_accept),
     .o_htid    (dat_htid),
     .o_err_kind(dat_err_kind)
@@ -474,6 +486,17 @@ module clb_hn_cpu_port
     o_wdat_valid |-> !(o_wdat.own && o_wdat.dirty) && !(o_wdat.snoop && o_wdat.cancel));
   one_event_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ack_valid && o_snprsp_valid));
+
+  // Snoop data sampled with a SnpResp without data for its snoop, or one edge later, is BAD_ID; the
+  // snoop unit closes the snoop for later flits
+  snpdat_with_no_data_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_txdat_valid && dat_have && dat_snoop && rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data &&
+     (i_txrsp.id == i_txdat.id)) |-> (dat_err_kind == ERR_BAD_ID));
+  snpdat_after_no_data_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_txdat_valid && dat_have && dat_snoop && $past(rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data) &&
+     (i_txdat.id == $past(i_txrsp.id))) |-> (dat_err_kind == ERR_BAD_ID));
   err_port_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_err.kind != ERR_NONE) |-> (o_err.port == cpu_port(
     PORT_IDX

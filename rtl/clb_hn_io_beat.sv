@@ -24,6 +24,9 @@ module clb_hn_io_beat
   input  logic [NUM_HT-1:0]     i_open,
   input  logic [NUM_HT-1:0]     i_live,
 
+  // The flit's tracker has stopped waiting, though i_open does not show it yet
+  input  logic                  i_shut,
+
   output logic                  o_accept,
   output logic [HT_IDX_W-1:0]   o_htid,
   output hn_err_kind_e          o_err_kind
@@ -47,7 +50,7 @@ module clb_hn_io_beat
 
   // Check the tracker still waits for its line
   assign line_done = seen_r[htid];
-  assign id_ok     = (32'(i_id) < NUM_HT) && i_open[htid] && !line_done;
+  assign id_ok     = (32'(i_id) < NUM_HT) && i_open[htid] && !line_done && !i_shut;
 
   // Check the beat continues the open line or starts a new one
   assign in_order = line_open_r ? ((i_beat == next_beat_r) && (htid == line_htid_r)) : (i_beat == '0);
@@ -115,9 +118,16 @@ module clb_hn_io_beat
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && seen_r[htid]) |-> (o_err_kind == ERR_BAD_ID));
   beyond_waits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_err_kind == ERR_DATA_BEYOND) |-> (i_open[htid] && !seen_r[htid] && (!in_order || !last_ok)));
+    (o_err_kind == ERR_DATA_BEYOND) |-> (i_open[htid] && !seen_r[htid] && !i_shut && (!in_order || !last_ok)));
+  shut_bad_id_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && i_shut) |-> (o_err_kind == ERR_BAD_ID));
   open_line_waits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_accept && !i_last) |=> line_open_r);
+
+  // A refused flit leaves the line under way as it was
+  refused_keeps_line_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_accept |=> ($stable(line_open_r) && $stable(next_beat_r) && (!line_open_r || $stable(line_htid_r))));
 `endif
 
 endmodule

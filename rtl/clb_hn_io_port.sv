@@ -197,6 +197,7 @@ module clb_hn_io_port
     .i_cancel  (1'b0),
     .i_open    (i_wdat_open),
     .i_live    (i_wdat_open),
+    .i_shut    (1'b0),
     .o_accept  (dat_accept),
     .o_htid    (dat_htid),
     .o_err_kind(dat_err_kind)

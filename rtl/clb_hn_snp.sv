@@ -260,6 +260,14 @@ module clb_hn_snp
     want_got_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (want_r[t] & got_r[t]) == '0);
   end
+
+  // A response without data closes its snoop's data at the next edge, which the cache port covers
+  // until then
+  for (genvar c = 0; c < NUM_CPU; c++) begin : g_close
+    no_data_closes_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (rsp_matched[c] && !i_rsp[c].data) |=>
+      !onehot_bit(onehot_vec_t'(o_snpdat_open[c]), $past(i_rsp[c].htid)));
+  end
 `endif
 
 endmodule
