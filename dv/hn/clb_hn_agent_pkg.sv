@@ -399,6 +399,12 @@ package clb_hn_agent_pkg;
       longint due;
     } dat_t;
 
+    typedef struct {
+      cdat_t  f;
+      beat_t  data;
+      longint due;
+    } stray_t;
+
     int           idx;
     int           beats;
     int           dw;
@@ -460,6 +466,15 @@ package clb_hn_agent_pkg;
     int           raw_uncredited;
     clb_hn_creq   copy_of[int];
 
+    // Snoop data sent after a SnpResp that announced none, as flits the model does not see. The line
+    // starts stray_after edges after the response, and stray_after is -1 when no test asks for it.
+    int           stray_after;
+    int           stray_id;
+    line_t        stray_line;
+    stray_t       stray_q[$];
+    bit           o_stray;
+    int           stray_uncredited;
+
     // Flits presented this cycle
     bit           o_req_v;
     creq_t        o_req;
@@ -493,6 +508,7 @@ package clb_hn_agent_pkg;
       clean_data_pct = 30;
       answer_min = 0;
       answer_max = 4;
+      stray_uncredited = 0;
       reset();
     endfunction
 
@@ -511,6 +527,9 @@ package clb_hn_agent_pkg;
       rsp_q.delete();
       dat_q.delete();
       snp_q.delete();
+      stray_q.delete();
+      stray_after = -1;
+      stray_id = -1;
       dat_beat = 0;
       rx_txn = -1;
       cr_req.held = 0;
@@ -538,7 +557,8 @@ package clb_hn_agent_pkg;
     endfunction
 
     function bit idle();
-      return by_txn.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 && snp_q.size() == 0;
+      return by_txn.size() == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 && snp_q.size() == 0 &&
+             stray_q.size() == 0;
     endfunction
 
     function bit line_free(laddr_t l);
@@ -763,6 +783,10 @@ package clb_hn_agent_pkg;
         st[f.line] = after;
       end
       rsp_q.push_back('{f: '{kind: CRSP_SNP_RESP, id: f.txn_id, state: after, data: give}, due: now});
+      if (!give && stray_after >= 0) begin
+        stray_id = f.txn_id;
+        stray_line = ~d;
+      end
       if (give)
         dat_q.push_back('{f: '{kind: CDAT_SNOOP, id: f.txn_id, beat: 0, last: 0, dirty: dirty, cancel: 0}, data: d,
                           be: ALL_BYTES, due: now});
@@ -773,6 +797,7 @@ package clb_hn_agent_pkg;
       o_req_v = 0;
       o_dat_v = 0;
       o_rsp_v = 0;
+      o_stray = 0;
 
       o_raw = 0;
       if (raw_req.size() != 0 || raw_rsp.size() != 0 || raw_dat.size() != 0) begin
@@ -811,9 +836,21 @@ package clb_hn_agent_pkg;
           end
         end
       end
+      if (o_rsp_v && o_rsp.kind == CRSP_SNP_RESP && !o_rsp.data && stray_after >= 0 && int'(o_rsp.id) == stray_id)
+        queue_stray();
 
-      // Data lines whole, one beat a cycle
-      if (dat_q.size() != 0 && dat_q[0].due <= now && cr_dat.held != 0 && bp.delay() == 0) begin
+      // Stray snoop data between lines, then data lines whole, one beat a cycle
+      if (stray_q.size() != 0 && stray_q[0].due <= now && dat_beat == 0) begin
+        stray_t s;
+        s = stray_q.pop_front();
+        o_dat_v = 1;
+        o_stray = 1;
+        o_dat = s.f;
+        o_dat_data = s.data;
+        o_dat_be = '1;
+        if (cr_dat.held != 0) cr_dat.take();
+        else stray_uncredited++;
+      end else if (dat_q.size() != 0 && dat_q[0].due <= now && cr_dat.held != 0 && bp.delay() == 0) begin
         o_dat_v = 1;
         o_dat = dat_q[0].f;
         o_dat.beat = BEAT_NUM_W'(dat_beat);
@@ -832,6 +869,17 @@ package clb_hn_agent_pkg;
       o_rsp_lcrd = rx_rsp.pulse();
       o_dat_lcrd = rx_dat.pulse();
       o_snp_lcrd = rx_snp.pulse();
+    endfunction
+
+    // A line of snoop data for the snoop just answered without data, the first beat stray_after edges
+    // after the response. The bytes are the inverse of the cache's copy and the line is marked dirty, so
+    // a beat that the home took would show in memory or in the data it returns.
+    function void queue_stray();
+      for (int b = 0; b < beats; b++)
+        stray_q.push_back('{f: '{kind: CDAT_SNOOP, id: DBID_W'(stray_id), beat: BEAT_NUM_W'(b), last: b == beats - 1,
+                                 dirty: 1, cancel: 0},
+                            data: beat_of(stray_line, b, dw), due: now + stray_after + b});
+      stray_after = -1;
     endfunction
 
     // Send a write's line again right behind it, as flits the model does not see
@@ -869,7 +917,7 @@ package clb_hn_agent_pkg;
     function void commit();
       if (o_raw) return;
       if (o_req_v) model.cpu_request(idx, o_req);
-      if (o_dat_v) model.cpu_data(idx, o_dat, line_t'(o_dat_data), lmask_t'(o_dat_be));
+      if (o_dat_v && !o_stray) model.cpu_data(idx, o_dat, line_t'(o_dat_data), lmask_t'(o_dat_be));
       if (o_rsp_v) begin
         model.cpu_rsp_in(idx, o_rsp);
         if (o_rsp.kind == CRSP_COMP_ACK) begin

@@ -357,6 +357,7 @@ module clb_hn_tb
           tb_error($sformatf("link credit %0d cycles after reset, before the snoop filter sweep can end",
                              cycle - reset_end));
       end
+      note_cache_flits();
 
       for (int c = 0; c < NUM_CPU; c++)
         caches[c].observe(cpu_rxrsp_valid[c], cpu_rxrsp[c], cpu_rxdat_valid[c], cpu_rxdat[c],

@@ -1,4 +1,4 @@
-// Home node tests of reset outputs, repeated write data and the parking pause
+// Home node tests of reset outputs, repeated and stray data and the parking pause
 
   // Outputs in the first reset cycle, at power-up and with reset asserted in mid-traffic
   task automatic test_reset_first_cycle();
@@ -276,12 +276,219 @@
     finish_test();
   endtask
 
+  // Log one cache port's flits as the home samples them, from the partner process, while a test asks
+  typedef struct {
+    longint cycle;
+    csnp_t  f;
+  } logged_snp_t;
+
+  typedef struct {
+    longint cycle;
+    crsp_t  f;
+  } logged_rsp_t;
+
+  typedef struct {
+    longint cycle;
+    cdat_t  f;
+  } logged_dat_t;
+
+  bit          flit_log_on;
+  int          flit_log_port;
+  logged_snp_t log_snp[$];
+  logged_rsp_t log_rsp[$];
+  logged_dat_t log_dat[$];
+  longint      log_dat_credits;
+
+  function automatic void note_cache_flits();
+    int c;
+    if (!flit_log_on) return;
+    c = flit_log_port;
+    if (cpu_rxsnp_valid[c] === 1'b1) log_snp.push_back('{cycle: cycle, f: cpu_rxsnp[c]});
+    if (cpu_txrsp_valid[c] === 1'b1) log_rsp.push_back('{cycle: cycle, f: cpu_txrsp[c]});
+    if (cpu_txdat_valid[c] === 1'b1) log_dat.push_back('{cycle: cycle, f: cpu_txdat[c]});
+    if (cpu_txdat_lcrd[c] === 1'b1) log_dat_credits++;
+  endfunction
+
+  function automatic void start_flit_log(input int c);
+    log_snp.delete();
+    log_rsp.delete();
+    log_dat.delete();
+    log_dat_credits = 0;
+    flit_log_port = c;
+    flit_log_on = 1;
+  endfunction
+
+  // One case of snoop data after a SnpResp without data. Cache 0 holds X clean and unique and returns no
+  // data, an I/O ReadOnce of X snoops it, and the cache follows its response with a line of snoop data
+  // for that snoop, the first beat a given number of edges after the response. A WriteBack of the same
+  // cache then sends a line on the same channel.
+  task automatic snpdat_case(input int n, input int after, input laddr_t x, input laddr_t y, output int failed);
+    clb_hn_ioreq q;
+    clb_hn_creq w;
+    line_t expected;
+    line_t held;
+    bit [31:0] v;
+    longint start;
+    longint writes;
+    longint resp_edge;
+    int first_errors;
+    int clean_pct;
+    int htid;
+    int rsp_at;
+    int stray[$];
+    int wb[$];
+    string edges;
+    first_errors = errors;
+    $display("[%0d] case %0d: snoop data from %0d edges after a SnpResp without data", cycle, n, after);
+
+    // Make Y dirty and X unique and clean in cache 0, which returns no clean line
+    clean_pct = caches[0].clean_data_pct;
+    caches[0].clean_data_pct = 0;
+    make_dirty(0, y);
+    cache_op(0, CREQ_READ_SHARED, x);
+    expect_state(0, x, CS_UC, $sformatf("case %0d: ReadShared of X", n));
+    expected = model.image(x);
+    if (caches[0].cr_dat.held != CPU_TXDAT_CREDITS)
+      tb_error($sformatf("testbench: case %0d: cache 0 holds %0d TXDAT credits before the snoop", n,
+                         caches[0].cr_dat.held));
+
+    // Read X once from I/O 0 and let the cache send the stray line after its response
+    start_flit_log(0);
+    caches[0].stray_after = after;
+    q = ios[0].push(OP_READ_ONCE, x);
+    wait_io(q, 2000);
+    start = cycle;
+    while ((caches[0].stray_after >= 0 || caches[0].stray_q.size() != 0) && cycle - start < 200) @(negedge clk);
+    if (caches[0].stray_after >= 0) begin
+      tb_error($sformatf("testbench: case %0d: cache 0 sent no SnpResp without data for X", n));
+      caches[0].stray_after = -1;
+    end
+    if (caches[0].stray_uncredited != 0) tb_error("testbench: cache 0 sent snoop data without a credit");
+
+    // Measure the stimulus at the port
+    htid = -1;
+    foreach (log_snp[i]) if (log_snp[i].f.op == SNP_ONCE && log_snp[i].f.line == x) htid = log_snp[i].f.txn_id;
+    rsp_at = -1;
+    foreach (log_rsp[i])
+      if (log_rsp[i].f.kind == CRSP_SNP_RESP && int'(log_rsp[i].f.id) == htid) begin
+        if (rsp_at >= 0) tb_error($sformatf("testbench: case %0d: two SnpResp for tracker %0d", n, htid));
+        rsp_at = i;
+      end
+    if (htid < 0 || rsp_at < 0) begin
+      tb_error($sformatf("testbench: case %0d: no SnpOnce of X with its SnpResp on cache port 0", n));
+      flit_log_on = 0;
+      caches[0].clean_data_pct = clean_pct;
+      failed = 1;
+      return;
+    end
+    resp_edge = log_rsp[rsp_at].cycle;
+    if (log_rsp[rsp_at].f.data) tb_error($sformatf("testbench: case %0d: the SnpResp announced data", n));
+    foreach (log_dat[i]) if (log_dat[i].f.kind == CDAT_SNOOP) stray.push_back(i);
+    edges = "";
+    foreach (stray[b]) edges = {edges, $sformatf(" %0d", log_dat[stray[b]].cycle)};
+    $display("[%0d] case %0d: SnpOnce tracker %0d, SnpResp without data sampled at %0d, snoop data sampled at%s", cycle,
+             n, htid, resp_edge, edges);
+    if (stray.size() != BEATS) begin
+      tb_error($sformatf("testbench: case %0d: %0d snoop data flits, not one line of %0d", n, stray.size(), BEATS));
+    end else begin
+      foreach (stray[b]) begin
+        logged_dat_t d;
+        d = log_dat[stray[b]];
+        if (d.cycle != resp_edge + after + b || int'(d.f.id) != htid || d.f.beat != b || d.f.last != (b == BEATS - 1))
+          tb_error($sformatf("testbench: case %0d: snoop data beat %0d id %0d last %0d sampled at %0d, intended beat %0d id %0d at %0d",
+                             n, d.f.beat, d.f.id, d.f.last, d.cycle, b, htid, resp_edge + after + b));
+      end
+    end
+    if (log_dat.size() != stray.size()) tb_error($sformatf("testbench: case %0d: other data on cache port 0", n));
+
+    // Check the ReadOnce against the model's line
+    if (!q.done) begin
+      tb_error($sformatf("case %0d: the ReadOnce of X did not complete", n));
+    end else begin
+      if (q.rerr) tb_error($sformatf("case %0d: the ReadOnce of X returned err", n));
+      if (q.rdata != expected)
+        tb_error($sformatf("case %0d: the ReadOnce of X returned %s line (%s)", n,
+                           (q.rdata == caches[0].stray_line) ? "the stray" : "another",
+                           model.first_diff(q.rdata, expected, '1)));
+    end
+
+    // Wait for the credit of every stray flit
+    start = cycle;
+    while (caches[0].cr_dat.held != CPU_TXDAT_CREDITS && cycle - start < 100) @(negedge clk);
+    if (caches[0].cr_dat.held != CPU_TXDAT_CREDITS || log_dat_credits != log_dat.size())
+      tb_error($sformatf("case %0d: %0d TXDAT credits returned for %0d flits, cache 0 holds %0d of %0d", n,
+                         log_dat_credits, log_dat.size(), caches[0].cr_dat.held, CPU_TXDAT_CREDITS));
+
+    // Check the record, which keeps the first stray flit as BAD_ID on cache port 0's TXDAT
+    expect_record(err_info_word(ERR_BAD_ID, 1, 0, CH_TXDAT, 8'(htid)), 1, 0,
+                  $sformatf("case %0d: snoop data after a SnpResp without data", n));
+    if (mem.peek(x) != expected) tb_error($sformatf("case %0d: memory line X was written", n));
+
+    // Write Y back and wait for its memory write
+    held = caches[0].data[y];
+    writes = slave.aw_count;
+    log_dat.delete();
+    w = caches[0].issue(CREQ_WRITE_BACK, y);
+    start = cycle;
+    while (!(w.done && slave.aw_count != writes && slave.idle()) && cycle - start < 2000) @(negedge clk);
+    foreach (log_dat[i]) if (log_dat[i].f.kind == CDAT_WRITE) wb.push_back(i);
+    if (wb.size() != 0)
+      $display("[%0d] case %0d: WriteBack of Y, dbid %0d, data sampled from %0d to %0d", cycle, n, w.dbid,
+               log_dat[wb[0]].cycle, log_dat[wb[$]].cycle);
+    if (wb.size() != BEATS || log_dat.size() != BEATS)
+      tb_error($sformatf("testbench: case %0d: %0d flits on cache port 0 TXDAT for the WriteBack, %0d of them write data",
+                         n, log_dat.size(), wb.size()));
+
+    // Check that Y reached memory whole and that nothing was recorded
+    if (!w.done) tb_error($sformatf("case %0d: no Comp for the WriteBack of Y after 2000 cycles", n));
+    if (slave.aw_count - writes != 1 || !slave.idle()) begin
+      tb_error($sformatf("case %0d: %0d memory writes made and %0s for the WriteBack of Y", n, slave.aw_count - writes,
+                         slave.idle() ? "all answered" : "some still open"));
+    end else if (mem.peek(y) != held) begin
+      tb_error($sformatf("case %0d: memory line Y after the WriteBack: %s", n, model.first_diff(mem.peek(y), held, '1)));
+    end else begin
+      $display("[%0d] case %0d: the WriteBack's line reached memory", cycle, n);
+    end
+    apb_read(REG_ERR_INFO, v);
+    if (v[0])
+      tb_error($sformatf("case %0d: ERR_INFO 0x%08h after the WriteBack (kind %0d, port %0d, chan %0d, id %0d)", n, v,
+                         v[7:4], v[10:8], v[14:12], v[23:16]));
+    apb_read(REG_STATUS, v);
+    if ((v & STATUS_ERR_BITS) != 0) tb_error($sformatf("case %0d: STATUS 0x%08h after the WriteBack", n, v));
+
+    flit_log_on = 0;
+    caches[0].clean_data_pct = clean_pct;
+    failed = errors != first_errors;
+    $display("[%0d] case %0d: %s", cycle, n, failed ? $sformatf("FAIL (%0d errors)", errors - first_errors) : "pass");
+  endtask
+
+  // Snoop data one edge after, in the same edge as and two edges after a SnpResp without data.
+  // Each case starts from reset, so that a line the home left open does not spill into the next.
+  task automatic test_err_snpdat_no_data();
+    int failed[3];
+    int after[3];
+    after = '{1, 0, 2};
+    wait_ready();
+    for (int k = 0; k < 3; k++) begin
+      if (k != 0) begin
+        system_reset();
+        release_reset();
+        wait_ready();
+      end
+      snpdat_case(k + 1, after[k], dline(2 * k), dline(2 * k + 1), failed[k]);
+    end
+    $display("[%0d] cases: one edge after %s, same edge %s, two edges after %s", cycle, failed[0] ? "FAIL" : "pass",
+             failed[1] ? "FAIL" : "pass", failed[2] ? "FAIL" : "pass");
+    finish_test();
+  endtask
+
   task automatic run_rules_test(input string name, output bit found);
     found = 1;
     case (name)
       "hn_reset_first_cycle": test_reset_first_cycle();
       "hn_err_second_copy": test_err_second_copy();
       "hn_park_pause_bound": test_park_pause_bound();
+      "hn_err_snpdat_no_data": test_err_snpdat_no_data();
       default: found = 0;
     endcase
   endtask
