@@ -58,6 +58,8 @@ module clb_proof_chk_link
   logic o_rxdat_valid;
   rxdat_t o_rxdat;
   logic [DATA_W-1:0] o_rxdat_data;
+  logic o_rxdat_seen_valid;
+  logic [RD_IDX_W-1:0] o_rxdat_seen_idx;
   logic o_wline_ready;
   logic o_ack_ready;
   logic o_link_err;
@@ -107,6 +109,8 @@ module clb_proof_chk_link
     .i_rxdat_ready     (i_rxdat_ready),
     .o_rxdat           (o_rxdat),
     .o_rxdat_data      (o_rxdat_data),
+    .o_rxdat_seen_valid(o_rxdat_seen_valid),
+    .o_rxdat_seen_idx  (o_rxdat_seen_idx),
     .i_wline_valid     (i_wline_valid),
     .o_wline_ready     (o_wline_ready),
     .i_wline_dbid      (i_wline_dbid),

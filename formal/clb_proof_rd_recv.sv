@@ -12,7 +12,9 @@ module clb_proof_rd_recv
   input logic                               i_clk,
   input logic                               i_rst_n,
   input logic [NUM_RD-1:0]                  i_waiting_data,
-  input logic [NUM_RD-1:0]                  i_resent,
+  input logic [NUM_RD-1:0]                  i_retry_open,
+  input logic                               i_rxdat_seen_valid,
+  input logic [RD_IDX_W-1:0]                i_rxdat_seen_idx,
   input logic [RSP_LANES-1:0]               i_retry_valid,
   input logic [RSP_LANES-1:0][RD_IDX_W-1:0] i_retry_idx,
   input logic                               i_resend_take,
@@ -46,35 +48,37 @@ module clb_proof_rd_recv
     .DATA_W(DATA_W),
     .NUM_RD(NUM_RD)
   ) u_dut (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_waiting_data(i_waiting_data),
-    .i_resent      (i_resent),
-    .i_retry_valid (i_retry_valid),
-    .i_retry_idx   (i_retry_idx),
-    .o_retry_ok    (o_retry_ok),
-    .o_retry_vec   (o_retry_vec),
-    .o_resend_valid(o_resend_valid),
-    .o_resend_idx  (o_resend_idx),
-    .i_resend_take (i_resend_take),
-    .i_rxdat_valid (i_rxdat_valid),
-    .o_rxdat_ready (o_rxdat_ready),
-    .i_rxdat       (i_rxdat),
-    .i_rxdat_data  (i_rxdat_data),
-    .o_rx_done_vec (o_rx_done_vec),
-    .o_written_vec (o_written_vec),
-    .o_written_err (o_written_err),
-    .o_ret_space   (o_ret_space),
-    .i_ret_valid   (i_ret_valid),
-    .i_ret_idx     (i_ret_idx),
-    .i_ret_fail    (i_ret_fail),
-    .i_ret_err     (i_ret_err),
-    .o_rline_valid (o_rline_valid),
-    .i_rline_ready (i_rline_ready),
-    .o_rline_idx   (o_rline_idx),
-    .o_rline_data  (o_rline_data),
-    .o_rline_err   (o_rline_err),
-    .o_unexpected  (o_unexpected)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_waiting_data     (i_waiting_data),
+    .i_retry_open       (i_retry_open),
+    .i_rxdat_seen_valid (i_rxdat_seen_valid),
+    .i_rxdat_seen_idx   (i_rxdat_seen_idx),
+    .i_retry_valid      (i_retry_valid),
+    .i_retry_idx        (i_retry_idx),
+    .o_retry_ok         (o_retry_ok),
+    .o_retry_vec        (o_retry_vec),
+    .o_resend_valid     (o_resend_valid),
+    .o_resend_idx       (o_resend_idx),
+    .i_resend_take      (i_resend_take),
+    .i_rxdat_valid      (i_rxdat_valid),
+    .o_rxdat_ready      (o_rxdat_ready),
+    .i_rxdat            (i_rxdat),
+    .i_rxdat_data       (i_rxdat_data),
+    .o_rx_done_vec      (o_rx_done_vec),
+    .o_written_vec      (o_written_vec),
+    .o_written_err      (o_written_err),
+    .o_ret_space        (o_ret_space),
+    .i_ret_valid        (i_ret_valid),
+    .i_ret_idx          (i_ret_idx),
+    .i_ret_fail         (i_ret_fail),
+    .i_ret_err          (i_ret_err),
+    .o_rline_valid      (o_rline_valid),
+    .i_rline_ready      (i_rline_ready),
+    .o_rline_idx        (o_rline_idx),
+    .o_rline_data       (o_rline_data),
+    .o_rline_err        (o_rline_err),
+    .o_unexpected       (o_unexpected)
   );
 
   // Reset in the first cycle only
@@ -208,6 +212,10 @@ module clb_proof_rd_recv
 
       // A line keeps waiting while its packet arrives
       if (open_r) assume (i_waiting_data[open_idx_r]);
+
+      // A line open for a retry is one waiting for data, and a flit names a read tracker
+      assume ((i_retry_open & ~i_waiting_data) == '0);
+      if (i_rxdat_seen_valid) assume (32'(i_rxdat_seen_idx) < NUM_RD);
 
       // The home marks the final flit of each packet
       if (i_rxdat_valid) assume (i_rxdat.last == (i_rxdat.beat == BEAT_NUM_W'(LINE_W / DATA_W - 1)));

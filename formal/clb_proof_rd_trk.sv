@@ -36,6 +36,8 @@ module clb_proof_rd_trk
   input logic                                  i_rxdat_valid,
   input rxdat_t                                i_rxdat,
   input logic [DATA_W-1:0]                     i_rxdat_data,
+  input logic                                  i_rxdat_seen_valid,
+  input logic [RD_IDX_W-1:0]                   i_rxdat_seen_idx,
   input logic                                  i_rline_ready,
   input logic                                  i_rfree_valid,
   input logic [RD_IDX_W-1:0]                   i_rfree_idx,
@@ -107,6 +109,8 @@ module clb_proof_rd_trk
     .o_rxdat_ready       (o_rxdat_ready),
     .i_rxdat             (i_rxdat),
     .i_rxdat_data        (i_rxdat_data),
+    .i_rxdat_seen_valid  (i_rxdat_seen_valid),
+    .i_rxdat_seen_idx    (i_rxdat_seen_idx),
     .o_rline_valid       (o_rline_valid),
     .i_rline_ready       (i_rline_ready),
     .o_rline_idx         (o_rline_idx),
@@ -270,6 +274,9 @@ module clb_proof_rd_trk
 
       // A line is freed only after it was picked for return
       if (i_rfree_valid) assume (out_r[i_rfree_idx]);
+
+      // A flit entering the RXDAT buffer names a read tracker
+      if (i_rxdat_seen_valid) assume (32'(i_rxdat_seen_idx) < NUM_RD);
     end
   end
 

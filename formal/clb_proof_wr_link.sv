@@ -50,6 +50,8 @@ module clb_proof_wr_link
   logic                         o_rxdat_valid;
   rxdat_t                       o_rxdat;
   logic [DATA_W-1:0]            o_rxdat_data;
+  logic                         o_rxdat_seen_valid;
+  logic [RD_IDX_W-1:0]          o_rxdat_seen_idx;
   logic                         o_wline_ready;
   logic                         o_ack_ready;
   logic                         o_link_err;
@@ -99,6 +101,8 @@ module clb_proof_wr_link
     .i_rxdat_ready    (1'b1),
     .o_rxdat          (o_rxdat),
     .o_rxdat_data     (o_rxdat_data),
+    .o_rxdat_seen_valid(o_rxdat_seen_valid),
+    .o_rxdat_seen_idx (o_rxdat_seen_idx),
     .i_wline_valid    (i_wline_valid),
     .o_wline_ready    (o_wline_ready),
     .i_wline_dbid     (i_wline_dbid),

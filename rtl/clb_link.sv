@@ -72,6 +72,10 @@ module clb_link
   output rxdat_t               o_rxdat,
   output logic [DATA_W-1:0]    o_rxdat_data,
 
+  // Read data flit entering the RXDAT buffer
+  output logic                 o_rxdat_seen_valid,
+  output logic [RD_IDX_W-1:0]  o_rxdat_seen_idx,
+
   // Write lines from the write buffer
   input  logic                 i_wline_valid,
   output logic                 o_wline_ready,
@@ -336,6 +340,10 @@ module clb_link
   assign rxdat_push = rxdat_in_valid_r && !rxdat_drop;
   assign rxdat_pop  = !rxdat_empty && i_rxdat_ready;
 
+  // Name each read flit to the read tracker as it enters the buffer
+  assign o_rxdat_seen_valid = rxdat_push;
+  assign o_rxdat_seen_idx   = rxdat_in_r.txn_id[RD_IDX_W-1:0];
+
   // Credits bound the occupancy, so the count is left open
   /* verilator lint_off PINCONNECTEMPTY */
   clb_fifo #(
@@ -422,6 +430,8 @@ module clb_link
   ) && $stable(
     o_rxdat_data
   )));
+  rxdat_seen_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rxdat_seen_valid |-> (32'(o_rxdat_seen_idx) < NUM_RD));
   rxdat_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rxdat_push |-> (!rxdat_full || rxdat_pop));
   line_whole_a :

@@ -12,9 +12,14 @@ module clb_rd_receive
   input  logic                 i_clk,
   input  logic                 i_rst_n,
 
-  // Trackers with a first request out and no data yet, and trackers already re-sent
+  // Trackers with a first request out and no data taken yet, and those of them that are not
+  // re-sent and have had no flit sampled
   input  logic [NUM_RD-1:0]    i_waiting_data,
-  input  logic [NUM_RD-1:0]    i_resent,
+  input  logic [NUM_RD-1:0]    i_retry_open,
+
+  // Read flit entering the link's RXDAT buffer
+  input  logic                 i_rxdat_seen_valid,
+  input  logic [RD_IDX_W-1:0]  i_rxdat_seen_idx,
 
   // Read retries
   input  logic [RSP_LANES-1:0] i_retry_valid,
@@ -92,12 +97,15 @@ module clb_rd_receive
   // ---------------------------------------------------------------------------------------------
   // Retries
 
-  // A retry is expected only for a first request that has no data yet
+  // Take a retry only for a first request that has no data yet. A flit sampled at the same edge as
+  // the retry is still in the link's input register and marks its read answered only in the next
+  // cycle, so it is compared here.
   always_comb begin
     for (int l = 0; l < RSP_LANES; l++) begin
       retry_ok[l] = i_retry_valid[l] && (32'(i_retry_idx[l]) < NUM_RD) &&
-        onehot_bit(onehot_vec_t'(i_waiting_data), onehot_idx_t'(i_retry_idx[l])) &&
-        !onehot_bit(onehot_vec_t'(i_resent), onehot_idx_t'(i_retry_idx[l])) && !(pkt_open && (pkt_idx == i_retry_idx[l]));
+        onehot_bit(onehot_vec_t'(i_retry_open), onehot_idx_t'(i_retry_idx[l])) &&
+        !(i_rxdat_seen_valid && (i_rxdat_seen_idx == i_retry_idx[l])) &&
+        !(pkt_open && (pkt_idx == i_retry_idx[l]));
     end
     if (retry_ok[0] && (i_retry_idx[1] == i_retry_idx[0])) begin
       retry_ok[1] = 1'b0;
@@ -229,6 +237,13 @@ module clb_rd_receive
     (retry_count[retry_rsel_r] == retry_count[!retry_rsel_r] + 1'b1));
   resend_queued_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resend_take |-> o_resend_valid);
+  for (genvar l = 0; l < RSP_LANES; l++) begin : g_retry_checks
+    retry_open_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retry_ok[l] |-> i_retry_open[i_retry_idx[l]]);
+    retry_beside_flit_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retry_ok[l] |-> !(i_rxdat_seen_valid && (i_rxdat_seen_idx == i_retry_idx[l])));
+  end
   rxdat_last_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (flit_fire && flit_good) |-> (i_rxdat.last == pkt_final));
 `endif

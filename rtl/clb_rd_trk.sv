@@ -67,6 +67,10 @@ module clb_rd_trk
   input  rxdat_t               i_rxdat,
   input  logic [DATA_W-1:0]    i_rxdat_data,
 
+  // Read data flit entering the link's RXDAT buffer
+  input  logic                 i_rxdat_seen_valid,
+  input  logic [RD_IDX_W-1:0]  i_rxdat_seen_idx,
+
   // Lines in ID order to the R sequencer
   output logic                 o_rline_valid,
   input  logic                 i_rline_ready,
@@ -93,6 +97,7 @@ module clb_rd_trk
   rd_vec_t               sent_r;
   rd_vec_t               retried_r;
   rd_vec_t               resent_r;
+  rd_vec_t               answered_r;
   rd_vec_t               rx_done_r;
   rd_vec_t               complete_r;
   rd_vec_t               err_r;
@@ -112,6 +117,7 @@ module clb_rd_trk
   rd_vec_t               send_vec;
   rd_vec_t               resend_vec;
   rd_vec_t               retry_vec;
+  rd_vec_t               seen_vec;
   rd_vec_t               rx_done_vec;
   rd_vec_t               written_vec;
   rd_vec_t               pick_vec;
@@ -149,6 +155,7 @@ module clb_rd_trk
 
   // Retries and read data
   rd_vec_t               waiting_data;
+  rd_vec_t               retry_open;
   logic [RD_IDX_W-1:0]   resend_idx;
   logic                  resend_pending;
   logic                  written_err;
@@ -332,39 +339,47 @@ module clb_rd_trk
 
   assign waiting_data = busy_r & sent_r & ~retried_r & ~rx_done_r;
 
+  // Decode the flit entering the RXDAT buffer, which answers its read before the tracker takes it
+  assign seen_vec = rd_vec_t'(onehot_decode(i_rxdat_seen_valid, onehot_idx_t'(i_rxdat_seen_idx)));
+
+  // Leave a retry open only to a first request with no flit sampled
+  assign retry_open = waiting_data & ~resent_r & ~answered_r;
+
   clb_rd_receive #(
     .DATA_W(DATA_W),
     .NUM_RD(NUM_RD)
   ) u_receive (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_waiting_data(waiting_data),
-    .i_resent      (resent_r),
-    .i_retry_valid (i_retry_valid),
-    .i_retry_idx   (i_retry_idx),
-    .o_retry_ok    (o_retry_ok),
-    .o_retry_vec   (retry_vec),
-    .o_resend_valid(resend_pending),
-    .o_resend_idx  (resend_idx),
-    .i_resend_take (req_fire && sel_resend),
-    .i_rxdat_valid (i_rxdat_valid),
-    .o_rxdat_ready (o_rxdat_ready),
-    .i_rxdat       (i_rxdat),
-    .i_rxdat_data  (i_rxdat_data),
-    .o_rx_done_vec (rx_done_vec),
-    .o_written_vec (written_vec),
-    .o_written_err (written_err),
-    .o_ret_space   (ret_space),
-    .i_ret_valid   (ret_any),
-    .i_ret_idx     (ret_idx),
-    .i_ret_fail    (ret_fail),
-    .i_ret_err     (ret_err),
-    .o_rline_valid (o_rline_valid),
-    .i_rline_ready (i_rline_ready),
-    .o_rline_idx   (o_rline_idx),
-    .o_rline_data  (o_rline_data),
-    .o_rline_err   (o_rline_err),
-    .o_unexpected  (o_unexpected)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_waiting_data     (waiting_data),
+    .i_retry_open       (retry_open),
+    .i_rxdat_seen_valid (i_rxdat_seen_valid),
+    .i_rxdat_seen_idx   (i_rxdat_seen_idx),
+    .i_retry_valid      (i_retry_valid),
+    .i_retry_idx        (i_retry_idx),
+    .o_retry_ok         (o_retry_ok),
+    .o_retry_vec        (retry_vec),
+    .o_resend_valid     (resend_pending),
+    .o_resend_idx       (resend_idx),
+    .i_resend_take      (req_fire && sel_resend),
+    .i_rxdat_valid      (i_rxdat_valid),
+    .o_rxdat_ready      (o_rxdat_ready),
+    .i_rxdat            (i_rxdat),
+    .i_rxdat_data       (i_rxdat_data),
+    .o_rx_done_vec      (rx_done_vec),
+    .o_written_vec      (written_vec),
+    .o_written_err      (written_err),
+    .o_ret_space        (ret_space),
+    .i_ret_valid        (ret_any),
+    .i_ret_idx          (ret_idx),
+    .i_ret_fail         (ret_fail),
+    .i_ret_err          (ret_err),
+    .o_rline_valid      (o_rline_valid),
+    .i_rline_ready      (i_rline_ready),
+    .o_rline_idx        (o_rline_idx),
+    .o_rline_data       (o_rline_data),
+    .o_rline_err        (o_rline_err),
+    .o_unexpected       (o_unexpected)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -403,6 +418,7 @@ module clb_rd_trk
       sent_r     <= '0;
       retried_r  <= '0;
       resent_r   <= '0;
+      answered_r <= '0;
       rx_done_r  <= '0;
       complete_r <= '0;
       err_r      <= '0;
@@ -416,6 +432,7 @@ module clb_rd_trk
           sent_r[i]     <= 1'b0;
           retried_r[i]  <= 1'b0;
           resent_r[i]   <= 1'b0;
+          answered_r[i] <= 1'b0;
           rx_done_r[i]  <= 1'b0;
           complete_r[i] <= 1'b0;
           err_r[i]      <= 1'b0;
@@ -427,6 +444,7 @@ module clb_rd_trk
           sent_r[i]     <= 1'b0;
           retried_r[i]  <= 1'b0;
           resent_r[i]   <= 1'b0;
+          answered_r[i] <= 1'b0;
           rx_done_r[i]  <= 1'b0;
           complete_r[i] <= 1'b0;
           err_r[i]      <= 1'b0;
@@ -462,6 +480,9 @@ module clb_rd_trk
           end
 
           // Data
+          if (seen_vec[i] && sent_r[i]) begin
+            answered_r[i] <= 1'b1;
+          end
           if (rx_done_vec[i]) begin
             rx_done_r[i] <= 1'b1;
           end
@@ -575,6 +596,15 @@ module clb_rd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_dead == '0);
   move_not_done_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) move_valid |-> !i_done_vec[move_idx]);
+  answered_sent_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (answered_r & ~sent_r) == '0);
+  for (genvar l = 0; l < RSP_LANES; l++) begin : g_retry_checks
+    retry_answered_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retry_ok[l] |-> !answered_r[i_retry_idx[l]]);
+    retry_beside_flit_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_retry_ok[l] |-> !(i_rxdat_seen_valid && (i_rxdat_seen_idx == i_retry_idx[l])));
+  end
 `endif
 
 endmodule

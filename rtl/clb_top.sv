@@ -198,6 +198,8 @@ module clb_top
   logic                 rxdat_ready;
   rxdat_t               rxdat;
   logic [DATA_W-1:0]    rxdat_data;
+  logic                 rxdat_seen_valid;
+  logic [RD_IDX_W-1:0]  rxdat_seen_idx;
 
   // Status
   logic                 wr_wait_data;
@@ -402,6 +404,8 @@ module clb_top
     .o_rxdat_ready       (rxdat_ready),
     .i_rxdat             (rxdat),
     .i_rxdat_data        (rxdat_data),
+    .i_rxdat_seen_valid  (rxdat_seen_valid),
+    .i_rxdat_seen_idx    (rxdat_seen_idx),
     .o_rline_valid       (rline_valid),
     .i_rline_ready       (rline_ready),
     .o_rline_idx         (rline_idx),
@@ -505,6 +509,8 @@ module clb_top
     .i_rxdat_ready    (rxdat_ready),
     .o_rxdat          (rxdat),
     .o_rxdat_data     (rxdat_data),
+    .o_rxdat_seen_valid(rxdat_seen_valid),
+    .o_rxdat_seen_idx (rxdat_seen_idx),
     .i_wline_valid    (wline_valid),
     .o_wline_ready    (wline_ready),
     .i_wline_dbid     (wline_dbid),
