@@ -151,6 +151,16 @@ module clb_proof_chk_link
     taken_req_r <= o_wr_req_ready ? i_wr_req : i_rd_req;
   end
 
+  // Read flit sampled at the last edge
+  logic                sampled_r;
+  logic [RD_IDX_W-1:0] sampled_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sampled_r <= 1'b0;
+    else sampled_r <= i_rxdat_valid && !i_rxdat.txn_id[TXN_IDX_W] && (32'(i_rxdat.txn_id[TXN_IDX_W-1:0]) < NUM_RD);
+    sampled_idx_r <= i_rxdat.txn_id[RD_IDX_W-1:0];
+  end
+
   // Properties
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -161,6 +171,11 @@ module clb_proof_chk_link
       assert (o_txreq_valid == taken_r);
       if (o_txreq_valid) assert (o_txreq == taken_req_r);
       cover (o_txreq_valid && (o_txreq.tag != '0) && !o_txreq.txn_id[TXN_IDX_W]);
+
+      // Every read flit sampled at RXDAT is reported to the read tracker in the next cycle
+      assert (o_rxdat_seen_valid == sampled_r);
+      if (o_rxdat_seen_valid) assert (o_rxdat_seen_idx == sampled_idx_r);
+      cover (o_rxdat_seen_valid && (o_rxdat_seen_idx != '0) && o_rxdat_valid);
     end
   end
 

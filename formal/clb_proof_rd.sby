@@ -3,6 +3,8 @@ rd_order kind list
 rd_order_cover cover list
 rd_tag kind order tag
 rd_tag_cover cover order tag
+rd_retry kind order retry
+rd_retry_cover cover order retry
 rd_resp kind resp
 rd_resp_cover cover resp
 rd_live kind live
@@ -35,6 +37,7 @@ cover: smtbmc yices
 list: read_slang -U SYNTHESIS -f rtl/clb.f clb_proof_rd_order.sv --top clb_proof_rd_order
 list: prep -top clb_proof_rd_order
 tag: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -D CLB_PROOF_RD_TAG -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
+retry: read_slang -U SYNTHESIS -D CLB_PROOF_RD_ORDER -D CLB_PROOF_RD_RETRY -f rtl/clb.f clb_proof_rd_trk.sv --top clb_proof_rd_trk
 order: prep -top clb_proof_rd_trk
 order: cutpoint w:u_dut.retry_vec w:u_dut.resend_pending w:u_dut.resend_idx w:u_dut.rx_done_vec w:u_dut.written_vec w:u_dut.written_err w:u_dut.ret_space
 order: delete t:$check n:u_dut.u_receive.* %i

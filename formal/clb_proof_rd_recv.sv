@@ -232,6 +232,7 @@ module clb_proof_rd_recv
 `ifdef CLB_PROOF_RD_RECV
       // Retries and data only for lines waiting for data, never both at once
       assert ((o_retry_vec & ~i_waiting_data) == '0);
+      assert ((o_retry_vec & ~i_retry_open) == '0);
       assert ((o_rx_done_vec & ~i_waiting_data) == '0);
       assert ((o_retry_vec & o_rx_done_vec) == '0);
 
@@ -246,6 +247,11 @@ module clb_proof_rd_recv
         if (o_retry_ok[l]) assert (o_retry_vec[i_retry_idx[l]]);
       end
       assert ($countones(o_retry_ok) == $countones(o_retry_vec));
+
+      // No retry is taken beside a flit that names its line
+      for (int l = 0; l < RSP_LANES; l++) begin
+        if (o_retry_ok[l] && i_rxdat_seen_valid) assert (i_rxdat_seen_idx != i_retry_idx[l]);
+      end
 
       // Lines are offered in return order and held until taken
       if (watch_r && rline_fire && (ahead_r == '0)) begin
@@ -288,6 +294,8 @@ module clb_proof_rd_recv
       cover (watch_r && rline_fire && (ahead_r == '0) && watch_used_r && (flight_r == COUNT_W'(2)));
       cover (o_written_vec != '0 && o_resend_valid);
       cover (o_retry_ok == '1);
+      cover (i_retry_valid[0] && i_retry_open[i_retry_idx[0]] && i_rxdat_seen_valid
+             && (i_rxdat_seen_idx == i_retry_idx[0]) && !(open_r && (open_idx_r == i_retry_idx[0])));
 `endif
     end
   end

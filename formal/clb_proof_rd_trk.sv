@@ -250,6 +250,31 @@ module clb_proof_rd_trk
     for (int t = 0; t < NUM_RD; t++) queued_count = queued_count + SEQ_W'(queued[t]);
   end
 
+  // Reads sent since allocation, and those of them that a flit has named since
+  logic [NUM_RD-1:0] sent_m;
+  logic [NUM_RD-1:0] answered_m;
+  logic [NUM_RD-1:0] seen_m;
+
+  assign seen_m = i_rxdat_seen_valid ? (NUM_RD'(1) << i_rxdat_seen_idx) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_m     <= '0;
+      answered_m <= '0;
+    end else begin
+      answered_m <= answered_m | (seen_m & sent_m);
+      if (o_req_valid && i_req_ready && !o_req_resend) sent_m[req_idx] <= 1'b1;
+      if (i_alloc_rd) begin
+        sent_m[i_alloc_rd_idx]     <= 1'b0;
+        answered_m[i_alloc_rd_idx] <= 1'b0;
+      end
+      if (i_rfree_valid) begin
+        sent_m[i_rfree_idx]     <= 1'b0;
+        answered_m[i_rfree_idx] <= 1'b0;
+      end
+    end
+  end
+
   // Neighbour behaviour
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -363,6 +388,27 @@ module clb_proof_rd_trk
         end
       end
       cover (o_req_valid && i_req_ready && (o_req.tag != '0) && !o_req_resend);
+`endif
+
+`ifdef CLB_PROOF_RD_RETRY
+      // No retry is taken for a read that a flit has named since its request, or beside one
+      for (int l = 0; l < RSP_LANES; l++) begin
+        if (o_retry_ok[l]) begin
+          assert (!answered_m[i_retry_idx[l]]);
+          assert (!seen_m[i_retry_idx[l]]);
+        end
+      end
+
+      // Invariants that make the check inductive
+      assert (sent_m == u_dut.sent_r);
+      assert (answered_m == u_dut.answered_r);
+      assert ((answered_m & ~sent_m) == '0);
+
+      // Witnesses: a retry of a waiting first request refused after a flit, and beside one
+      cover (i_retry_valid[0] && u_dut.waiting_data[i_retry_idx[0]] && !u_dut.resent_r[i_retry_idx[0]]
+             && answered_m[i_retry_idx[0]] && !o_retry_ok[0]);
+      cover (i_retry_valid[0] && u_dut.waiting_data[i_retry_idx[0]] && !u_dut.resent_r[i_retry_idx[0]]
+             && !answered_m[i_retry_idx[0]] && seen_m[i_retry_idx[0]] && !o_retry_ok[0]);
 `endif
     end
   end

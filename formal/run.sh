@@ -16,7 +16,7 @@ tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr re
 # MMU TLB and invalidation proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_tlb_overlap mmu_tlb_overlap_cover mmu_inv_tlb mmu_inv_tlb_cover mmu_inv_req_rd mmu_inv_req_rd_cover mmu_inv_req_wr mmu_inv_req_wr_cover mmu_inv_wc mmu_inv_wc_cover mmu_inv_wdec mmu_inv_wdec_cover"
 # Unbounded read-side unit proofs and their witnesses
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_resp rd_resp_cover rd_live rd_live_cover rd_lane rd_lane_cover rd_recv rd_recv_cover rd_split rd_split_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover chk_commit chk_commit_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks rd_order rd_order_cover rd_tag rd_tag_cover rd_retry rd_retry_cover rd_resp rd_resp_cover rd_live rd_live_cover rd_lane rd_lane_cover rd_recv rd_recv_cover rd_split rd_split_cover chk_wr_tag chk_wr_tag_cover chk_link chk_link_cover chk_commit chk_commit_cover"
 # MMU response and W path proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_resp_b mmu_resp_b_cover mmu_resp_r mmu_resp_r_cover mmu_resp_units mmu_resp_units_cover mmu_resp_live mmu_resp_live_cover mmu_wdat_beats mmu_wdat_beats_cover mmu_wdat_units mmu_wdat_units_cover mmu_wdat_live mmu_wdat_live_cover"
 # MMU translation queue proofs and their witnesses
