@@ -236,6 +236,14 @@ module clb_home
   longint        inject_sent;
   logic [RSP_LANES-1:0] rxrsp_injected;
 
+  // Read Retry placed against the first data flit of a line, outside the bookkeeping of the home
+  bit            data_retry_armed;
+  line_t         data_retry_line;
+  int            data_retry_offset;
+  longint        data_retry_due;
+  longint        data_retry_sent;
+  rxrsp_t        data_retry_pending;
+
   // Settings API
   function automatic void set_trackers(int n);
     if (n < 1 || n > MAX_TRACKERS) begin
@@ -334,6 +342,18 @@ module clb_home
     inject_q.push_back(flit);
     while (inject_sent <= ticket) @(posedge i_clk);
   endtask
+
+  // Send a Retry of class read for the read of addr's line, offset cycles after the home sends that
+  // line's first data flit (0 for the same cycle). It takes a lane that the cycle's own responses leave
+  // free and spends only a link credit, like an injected response. When no lane is free at the chosen
+  // cycle it goes out in the first cycle that has one, and data_retry_sent tells the test when.
+  function automatic void retry_after_data(bit [ADDR_W-1:0] addr, int offset);
+    data_retry_armed = 1'b1;
+    data_retry_line = line_t'(addr >> LINE_OFS_W);
+    data_retry_offset = (offset < 0) ? 0 : offset;
+    data_retry_due = -1;
+    data_retry_sent = -1;
+  endfunction
 
   // Memory API
   function automatic logic [7:0] init_byte(logic [ADDR_W-1:0] addr);
@@ -489,6 +509,7 @@ module clb_home
     rsp_empty_cycles = 0;
     inject_q.delete();
     inject_sent = inject_queued;
+    data_retry_armed = 1'b0;
   endfunction
 
   // Start a read or write once its line is free
@@ -1013,6 +1034,44 @@ module clb_home
     end
   endfunction
 
+  // Add the armed read Retry to this cycle's responses once it is due
+  function automatic void place_data_retry(inout logic [RSP_LANES-1:0] valid, inout rxrsp_t [RSP_LANES-1:0] flits,
+                                           inout logic [RSP_LANES-1:0] injected);
+    rsp_rec_t rec;
+    if (!data_retry_armed) return;
+
+    // Start the count at the cycle of the line's first flit
+    if (data_retry_due < 0) begin
+      if (read_log.size() == 0 || read_log[$].cycle != cycle || read_log[$].line != data_retry_line) return;
+      data_retry_due = cycle + longint'(data_retry_offset);
+      data_retry_pending = '0;
+      data_retry_pending.kind = RSP_RETRY;
+      data_retry_pending.cls = CLASS_READ;
+      data_retry_pending.txn_id = read_log[$].txn_id;
+    end
+    if (data_retry_due > cycle) return;
+
+    // Take the first lane left free with a credit
+    for (int l = 0; l < RSP_LANES; l++) begin
+      if (valid[l] || rx_rsp_crd[l] == 0) continue;
+      valid[l] = 1'b1;
+      flits[l] = data_retry_pending;
+      injected[l] = 1'b1;
+      rx_rsp_crd[l]--;
+      rec.cycle = cycle;
+      rec.rsp = data_retry_pending;
+      rec.lane = l;
+      rec.injected = 1'b1;
+      rsp_log.push_back(rec);
+      data_retry_sent = cycle;
+      data_retry_armed = 1'b0;
+      if (verbose)
+        $display("[home] %0d read Retry lane %0d txn 0x%02h, %0d cycles after the first data flit", cycle, l,
+                 rec.rsp.txn_id, cycle - data_retry_due + longint'(data_retry_offset));
+      return;
+    end
+  endfunction
+
   // Clock step
   task automatic step();
     logic [RSP_LANES-1:0] rsp_valid;
@@ -1073,6 +1132,7 @@ module clb_home
       release_comps();
       send_responses(rsp_valid, rsp_flits, rsp_injected);
       send_read_data(dat_valid, dat_hdr, dat_data);
+      place_data_retry(rsp_valid, rsp_flits, rsp_injected);
 
       // Return transmit credits, one a cycle per channel, up to the setting
       if (tx_out[CH_RSP] == 0) rsp_empty_cycles++;
