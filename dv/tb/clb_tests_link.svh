@@ -8,14 +8,63 @@
   bit [1:0] link_bresp[256];
   bit       link_bresp_seen[256];
 
-  // Count accepted W beats and R beats
+  // RXDAT flits, RXDAT credits and read Retries at the link ports, by the edge that sampled them. Flits
+  // and credit pulses are counted from reset, so that a flit can be matched with the credit that frees
+  // its buffer entry.
+  typedef struct {
+    longint   at;
+    longint   count;
+    bit [7:0] txn_id;
+    int       beat;
+  } link_dat_rec_t;
+
+  typedef struct {
+    longint   at;
+    bit [7:0] txn_id;
+    int       lane;
+    bit       injected;
+  } link_retry_rec_t;
+
+  typedef struct {
+    longint            at;
+    bit [7:0]          id;
+    bit [1:0]          resp;
+    bit [DATA_W-1:0]   data;
+    bit                last;
+  } link_r_rec_t;
+
+  bit              link_port_log_on;
+  longint          link_rxdat_count;
+  longint          link_rxdat_lcrd_count;
+  link_dat_rec_t   link_rxdat_log[$];
+  longint          link_rxdat_lcrd_edge[longint];
+  link_retry_rec_t link_retry_log[$];
+  link_r_rec_t     link_r_log[$];
+
+  // Count accepted W beats and R beats, and watch RXDAT and read Retries
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      link_rxdat_count = 0;
+      link_rxdat_lcrd_count = 0;
+    end else begin
       if (wvalid && wready) link_w_beats <= link_w_beats + 1;
       if (rvalid && rready) link_r_beats <= link_r_beats + 1;
       if (bvalid && bready) begin
         link_bresp[bid] <= bresp;
         link_bresp_seen[bid] <= 1'b1;
+      end
+      if (rxdat_valid) begin
+        link_rxdat_count++;
+        if (link_port_log_on) link_rxdat_log.push_back('{cycle + 1, link_rxdat_count, rxdat.txn_id, int'(rxdat.beat)});
+      end
+      if (rxdat_lcrd) begin
+        link_rxdat_lcrd_count++;
+        if (link_port_log_on) link_rxdat_lcrd_edge[link_rxdat_lcrd_count] = cycle + 1;
+      end
+      if (link_port_log_on && rvalid && rready) link_r_log.push_back('{cycle + 1, rid, rresp, rdata, rlast});
+      for (int lane = 0; lane < RSP_LANES; lane++) begin
+        if (link_port_log_on && rxrsp_valid[lane] && rxrsp[lane].kind == RSP_RETRY && rxrsp[lane].cls == CLASS_READ)
+          link_retry_log.push_back('{cycle + 1, rxrsp[lane].txn_id, lane, u_home.rxrsp_injected[lane]});
       end
     end
   end
@@ -932,6 +981,177 @@
     end
   endtask
 
+  // One read on id 1 whose Retry the home places offset edges after the read's first RXDAT flit. A
+  // crowded case holds R back and has four lines of id 2 streamed just ahead of the read's line. Edges
+  // are those at which the ports were sampled, as the monitors above log them.
+  task automatic link_retry_answered_case(input string what, input int offset, input bit crowded,
+                                          input bit [39:0] addr, input bit [39:0] ahead_addr,
+                                          input bit [39:0] next_addr);
+    bit [7:0] txn_id;
+    bit [LINE_W-1:0] line_data;
+    longint req_at;
+    longint first_at;
+    longint first_credit_at;
+    longint last_at;
+    longint last_credit_at;
+    longint ahead_at;
+    longint retry_at;
+    int retry_lane;
+    int retries;
+    int beats;
+    int resends;
+
+    // Start from reset, so that a Retry counted in error by the case before cannot move this one
+    do_reset(4);
+    repeat (20) @(posedge clk);
+    link_home_default();
+    link_status_expect({what, ", before the read"}, 1'b0);
+
+    // Arm the Retry and send the read
+    link_rxdat_log.delete();
+    link_rxdat_lcrd_edge.delete();
+    link_retry_log.delete();
+    link_r_log.delete();
+    link_port_log_on = 1'b1;
+    u_home.retry_after_data(addr, offset);
+    if (crowded) begin
+      u_home.set_grant_latency(20, 20);
+      set_backpressure(100, 0);
+      $display("[%0d] link: %s: RREADY low, four lines on id 2, then one read on id 1", cycle, what);
+      link_read(8'h02, ahead_addr, 4);
+    end else begin
+      $display("[%0d] link: %s: one read on id 1", cycle, what);
+    end
+    link_read(8'h01, addr, 1);
+    link_wait_txn(what, addr, 1'b1, txn_id);
+    for (int waited = 0; waited < 2000 && u_home.data_retry_sent < 0; waited++) @(posedge clk);
+    if (u_home.data_retry_sent < 0) tb_error($sformatf("%s: the home sent no Retry", what));
+    repeat (2) @(posedge clk);
+    set_backpressure(0, 0);
+    ext_wait_idle(3000, what);
+
+    // Measure the read's flits, their credits and its Retry
+    req_at = link_req_cycle(addr, 1);
+    first_at = -1;
+    first_credit_at = -1;
+    last_at = -1;
+    last_credit_at = -1;
+    ahead_at = -1;
+    foreach (link_rxdat_log[i]) begin
+      longint credit;
+      if (link_rxdat_log[i].txn_id != txn_id || link_rxdat_log[i].at <= req_at) continue;
+
+      // Flits leave the buffer in the order they came, so the nth flit after reset is freed by the
+      // credit that follows the eight handed out after reset
+      credit = link_rxdat_log[i].count + RXDAT_CREDITS;
+      credit = link_rxdat_lcrd_edge.exists(credit) ? link_rxdat_lcrd_edge[credit] : -1;
+      if (link_rxdat_log[i].beat == 0 && first_at < 0) begin
+        first_at = link_rxdat_log[i].at;
+        first_credit_at = credit;
+        if (i > 0 && link_rxdat_log[i-1].txn_id != txn_id && link_rxdat_log[i-1].beat == BEATS_PER_LINE - 1)
+          ahead_at = link_rxdat_log[i-1].at;
+      end
+      if (link_rxdat_log[i].beat == BEATS_PER_LINE - 1 && first_at >= 0 && last_at < 0) begin
+        last_at = link_rxdat_log[i].at;
+        last_credit_at = credit;
+      end
+    end
+    retries = 0;
+    retry_at = -1;
+    retry_lane = -1;
+    foreach (link_retry_log[i]) begin
+      if (link_retry_log[i].txn_id != txn_id || link_retry_log[i].at <= req_at) continue;
+      retries++;
+      if (!link_retry_log[i].injected) tb_error($sformatf("%s: the home sent a Retry of its own for txn %02h", what, txn_id));
+      retry_at = link_retry_log[i].at;
+      retry_lane = link_retry_log[i].lane;
+    end
+    $display("[%0d] link: %s: txn %02h requested at edge %0d, first flit at %0d (credit back at %0d), last flit at %0d (credit back at %0d), Retry at %0d on lane %0d",
+             cycle, what, txn_id, req_at, first_at, first_credit_at, last_at, last_credit_at, retry_at, retry_lane);
+
+    // Check the stimulus against the case
+    if (link_req_op(addr) != int'(clb_link_pkg::OP_READ_ONCE))
+      tb_error($sformatf("%s: the read went out as op %0d, expected ReadOnce", what, link_req_op(addr)));
+    if (first_at < 0 || last_at < 0 || retry_at < 0)
+      tb_error($sformatf("%s: the read's flits or its Retry were not seen on the link", what));
+    else if (retries != 1)
+      tb_error($sformatf("%s: %0d Retries of txn %02h were sampled, expected one", what, retries, txn_id));
+    else if (retry_at != first_at + offset)
+      tb_error($sformatf("%s: Retry sampled at edge %0d, %0d edges after the first flit at %0d, expected %0d", what,
+                         retry_at, retry_at - first_at, first_at, offset));
+    else
+      $display("[%0d] link: %s: Retry sampled at the first flit's edge + %0d, as intended", cycle, what, offset);
+    if (crowded) begin
+      if (last_at != first_at + BEATS_PER_LINE - 1 || retry_at != last_at + 1)
+        tb_error($sformatf("%s: the Retry at %0d does not follow the line's last flit at %0d by one edge", what,
+                           retry_at, last_at));
+      if (ahead_at < 0 || ahead_at != first_at - 1)
+        tb_error($sformatf("%s: no line of another read ended one edge before the first flit at %0d", what, first_at));
+
+      // A credit is returned once its flit leaves the buffer, so a credit sampled two edges after the
+      // Retry or later shows that the flit was still held when the Retry was sampled
+      if (last_credit_at < retry_at + 2)
+        tb_error($sformatf("%s: the line's last flit had left the RXDAT buffer (credit back at %0d) before the Retry at %0d",
+                           what, last_credit_at, retry_at));
+      foreach (link_r_log[i])
+        if (link_r_log[i].at <= retry_at) begin
+          tb_error($sformatf("%s: an R beat of id %0h was taken at %0d, before the Retry at %0d", what, link_r_log[i].id,
+                             link_r_log[i].at, retry_at));
+          break;
+        end
+      $display("[%0d] link: %s: another line ended at %0d, the last flit's credit came back at %0d, no R beat up to %0d",
+               cycle, what, ahead_at, last_credit_at, retry_at);
+    end
+
+    // The read returns its line with OKAY
+    line_data = u_home.line_read(link_line(addr));
+    beats = 0;
+    foreach (link_r_log[i]) begin
+      if (link_r_log[i].id != 8'h01) continue;
+      if (beats == BEATS_PER_LINE) begin
+        beats++;
+        break;
+      end
+      if (link_r_log[i].resp != 2'b00)
+        tb_error($sformatf("%s: R beat %0d has RRESP %0d, expected OKAY", what, beats, link_r_log[i].resp));
+      if (link_r_log[i].data != line_data[beats*DATA_W+:DATA_W])
+        tb_error($sformatf("%s: R beat %0d data differs from the home's line", what, beats));
+      if (link_r_log[i].last != (beats == BEATS_PER_LINE - 1))
+        tb_error($sformatf("%s: R beat %0d has RLAST %0b", what, beats, link_r_log[i].last));
+      beats++;
+    end
+    if (beats != BEATS_PER_LINE)
+      tb_error($sformatf("%s: %0s R beats on id 1, expected %0d", what,
+                         (beats > BEATS_PER_LINE) ? "too many" : $sformatf("%0d", beats), BEATS_PER_LINE));
+    else
+      $display("[%0d] link: %s: %0d R beats returned", cycle, what, beats);
+    link_port_log_on = 1'b0;
+
+    // LINK_ERR, the stray CreditGrant and the next retried read
+    link_after_dropped_retry(what, 1'b0, next_addr);
+
+    // No re-send after the Retry except that of the next read
+    resends = 0;
+    foreach (u_home.req_log[i]) begin
+      if (u_home.req_log[i].allow_retry || u_home.req_log[i].cycle < retry_at) continue;
+      if (u_home.req_log[i].line == link_line(next_addr) && u_home.req_log[i].cycle > link_req_cycle(next_addr, 1) &&
+          resends == 0) begin
+        resends++;
+        continue;
+      end
+      tb_error($sformatf("%s: request with allow-retry clear for txn %02h line 0x%09h at edge %0d, after the dropped Retry at %0d",
+                         what, u_home.req_log[i].txn_id, u_home.req_log[i].line, u_home.req_log[i].cycle, retry_at));
+    end
+  endtask
+
+  // Retries of a read whose data has been sampled are dropped
+  task automatic link_retry_answered_read();
+    link_retry_answered_case("Retry one edge after the first flit", 1, 1'b0, link_addr(760), '0, link_addr(761));
+    link_retry_answered_case("Retry with the first flit", 0, 1'b0, link_addr(762), '0, link_addr(763));
+    link_retry_answered_case("Retry after the last flit, R held", BEATS_PER_LINE, 1'b1, link_addr(764),
+                             link_addr(770), link_addr(765));
+  endtask
+
   // Reset in a cycle with outputs high, and at power-up
   task automatic link_reset_first_cycle();
     string what[5];
@@ -1020,6 +1240,7 @@
       "link_retry_dropped_read": link_retry_dropped(1'b0);
       "link_retry_dropped_write": link_retry_dropped(1'b1);
       "link_reset_first_cycle":  link_reset_first_cycle();
+      "link_retry_answered_read": link_retry_answered_read();
       "perf_read_bw":            perf_read_bw();
       "perf_write_bw":           perf_write_bw();
       "perf_duplex":             perf_duplex();
