@@ -192,6 +192,8 @@ module clb_proof_wr_link
   // Shadow of what each channel owes
   logic                  req_take_r;
   txreq_t                req_taken_r;
+  logic                  req_take2_r;
+  txreq_t                req_taken2_r;
   logic                  ack_take_r;
   txrsp_t                ack_taken_r;
   logic [RSP_LANES-1:0]  rsp_in_r;
@@ -208,6 +210,7 @@ module clb_proof_wr_link
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_take_r  <= 1'b0;
+      req_take2_r <= 1'b0;
       ack_take_r  <= 1'b0;
       rsp_in_r    <= '0;
       owed_r      <= '0;
@@ -215,25 +218,30 @@ module clb_proof_wr_link
       ack_stall_r <= '0;
     end else begin
       req_take_r  <= i_wr_req_valid && o_wr_req_ready;
+      req_take2_r <= req_take_r;
       ack_take_r  <= i_ack_valid && o_ack_ready;
       rsp_in_r    <= i_rxrsp_valid;
       owed_r      <= owed_r + (wline_take ? 4'(BEATS_PER_LINE) : 4'd0) - 4'(o_txdat_valid);
       flits_r     <= flits_r + 2'(o_txdat_valid);
       ack_stall_r <= o_ack_ready ? '0 : ack_stall_r + 1'b1;
     end
-    req_taken_r <= i_wr_req;
-    ack_taken_r <= i_ack;
-    rsp_taken_r <= i_rxrsp;
+    req_taken_r  <= i_wr_req;
+    req_taken2_r <= req_taken_r;
+    ack_taken_r  <= i_ack;
+    rsp_taken_r  <= i_rxrsp;
     if (wline_take) line_dbid_r <= i_wline_dbid;
     flit_dbid_r <= line_dbid_r;
   end
 
-  // Write responses that reach the trackers
+  // Write responses that reach the trackers: not for a request taken in the two cycles before,
+  // which the home had not sampled when the response was sampled
   logic [RSP_LANES-1:0] rsp_for_wr;
 
   always_comb begin
     for (int l = 0; l < RSP_LANES; l++) begin
       rsp_for_wr[l] = rsp_in_r[l] && rsp_taken_r[l].txn_id[TXN_ID_W-1]
+                    && !(req_take_r && (rsp_taken_r[l].txn_id == req_taken_r.txn_id))
+                    && !(req_take2_r && (rsp_taken_r[l].txn_id == req_taken2_r.txn_id))
                     && (32'(rsp_taken_r[l].txn_id[TXN_IDX_W-1:0]) < NUM_WR)
                     && ((rsp_taken_r[l].kind == RSP_WRITE_GRANT) || (rsp_taken_r[l].kind == RSP_COMP)
                         || ((rsp_taken_r[l].kind == RSP_RETRY) && (rsp_taken_r[l].cls == CLASS_WRITE)));
@@ -283,6 +291,8 @@ module clb_proof_wr_link
 `ifdef CLB_PROOF_WR_LINK
       cover (o_txdat_valid && o_txdat.last && (owed_r > 4'(BEATS_PER_LINE)));
       cover (o_txreq_valid && o_txrsp_valid && (o_wr_rsp_valid == 2'b11));
+      cover (rsp_in_r[0] && rsp_taken_r[0].txn_id[TXN_ID_W-1] && (rsp_taken_r[0].kind == RSP_WRITE_GRANT)
+             && req_take2_r && (rsp_taken_r[0].txn_id == req_taken2_r.txn_id) && !o_wr_rsp_valid[0]);
 `endif
 `ifdef CLB_PROOF_WR_ACKGAP
       cover (32'(ack_stall_r) == ACK_GAP);

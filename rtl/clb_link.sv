@@ -116,6 +116,14 @@ module clb_link
   logic       txreq_valid_r;
   txreq_t     txreq_r;
 
+  // Requests taken one and two cycles ago, which the home has not sampled before this cycle
+  logic [1:0]                req_recent_valid;
+  logic [1:0]                req_recent_write;
+  logic [1:0][TXN_IDX_W-1:0] req_recent_idx;
+  logic                      req_sampled_valid_r;
+  logic                      req_sampled_write_r;
+  logic [TXN_IDX_W-1:0]      req_sampled_idx_r;
+
   // TXDAT
   logic                                  txdat_avail;
   logic                                  line_valid_r;
@@ -199,6 +207,27 @@ module clb_link
 
   assign o_txreq_valid = i_rst_n && txreq_valid_r;
   assign o_txreq       = txreq_r;
+
+  // Keep the request one more cycle, until the home has sampled it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_sampled_valid_r <= 1'b0;
+    end else begin
+      req_sampled_valid_r <= txreq_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (txreq_valid_r) begin
+      req_sampled_write_r <= txreq_r.txn_id[TXN_ID_W-1];
+      req_sampled_idx_r   <= txreq_r.txn_id[TXN_IDX_W-1:0];
+    end
+  end
+
+  // The request register is the first stage: the request is on TXREQ in this cycle
+  assign req_recent_valid = {req_sampled_valid_r, txreq_valid_r};
+  assign req_recent_write = {req_sampled_write_r, txreq_r.txn_id[TXN_ID_W-1]};
+  assign req_recent_idx   = {req_sampled_idx_r, txreq_r.txn_id[TXN_IDX_W-1:0]};
 
   // Hold one write line and walk its beats
   assign beat_last     = (beat_r == BEAT_IDX_W'(BEATS_PER_LINE - 1));
@@ -296,22 +325,25 @@ module clb_link
     .NUM_RD(NUM_RD),
     .NUM_WR(NUM_WR)
   ) u_rsp (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_rxrsp_valid    (i_rxrsp_valid),
-    .i_rxrsp          (i_rxrsp),
-    .o_rxrsp_lcrd     (o_rxrsp_lcrd),
-    .i_rd_resend_take (rd_take && i_rd_req_resend),
-    .i_wr_resend_take (wr_take && i_wr_req_resend),
-    .o_rd_credit_avail(rd_credit_avail),
-    .o_wr_credit_avail(wr_credit_avail),
-    .o_wr_rsp_valid   (o_wr_rsp_valid),
-    .o_wr_rsp         (o_wr_rsp),
-    .o_rd_retry_valid (o_rd_retry_valid),
-    .o_rd_retry_idx   (o_rd_retry_idx),
-    .i_rd_retry_ok    (i_rd_retry_ok),
-    .i_wr_retry_ok    (i_wr_retry_ok),
-    .o_err            (rsp_err)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_rxrsp_valid     (i_rxrsp_valid),
+    .i_rxrsp           (i_rxrsp),
+    .o_rxrsp_lcrd      (o_rxrsp_lcrd),
+    .i_req_recent_valid(req_recent_valid),
+    .i_req_recent_write(req_recent_write),
+    .i_req_recent_idx  (req_recent_idx),
+    .i_rd_resend_take  (rd_take && i_rd_req_resend),
+    .i_wr_resend_take  (wr_take && i_wr_req_resend),
+    .o_rd_credit_avail (rd_credit_avail),
+    .o_wr_credit_avail (wr_credit_avail),
+    .o_wr_rsp_valid    (o_wr_rsp_valid),
+    .o_wr_rsp          (o_wr_rsp),
+    .o_rd_retry_valid  (o_rd_retry_valid),
+    .o_rd_retry_idx    (o_rd_retry_idx),
+    .i_rd_retry_ok     (i_rd_retry_ok),
+    .i_wr_retry_ok     (i_wr_retry_ok),
+    .o_err             (rsp_err)
   );
 
   assign o_rd_credit_avail = rd_credit_avail;
@@ -400,6 +432,10 @@ module clb_link
   assign o_link_err = link_err_r;
 
 `ifndef SYNTHESIS
+  logic [TXN_ID_W-1:0] take_txn;
+
+  assign take_txn = wr_take ? i_wr_req.txn_id : i_rd_req.txn_id;
+
   one_req_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rd_req_ready && o_wr_req_ready));
   rd_ready_valid_a :
@@ -446,6 +482,20 @@ module clb_link
   end
   dat_first_beat_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wline_take |=> (beat_r == '0));
+
+  // A response reaches a tracker only if sampled after the home sampled its request
+  for (genvar l = 0; l < RSP_LANES; l++) begin : g_rsp_after_req
+    wr_rsp_after_req_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_rsp_valid[l] && $past(i_rst_n) && $past(i_rst_n, 2))
+      |-> !($past(txreq_take) && ($past(take_txn) == o_wr_rsp[l].txn_id))
+          && !($past(txreq_take, 2) && ($past(take_txn, 2) == o_wr_rsp[l].txn_id)));
+    rd_retry_after_req_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_retry_valid[l] && $past(i_rst_n) && $past(i_rst_n, 2))
+      |-> !($past(txreq_take) && ($past(take_txn) == TXN_ID_W'(o_rd_retry_idx[l])))
+          && !($past(txreq_take, 2) && ($past(take_txn, 2) == TXN_ID_W'(o_rd_retry_idx[l]))));
+  end
 `endif
 
 endmodule

@@ -16,6 +16,11 @@ module clb_link_rsp
   input  rxrsp_t [RSP_LANES-1:0] i_rxrsp,
   output logic [RSP_LANES-1:0] o_rxrsp_lcrd,
 
+  // Requests on TXREQ in this cycle and sampled by the home at this cycle's opening edge
+  input  logic [1:0]                i_req_recent_valid,
+  input  logic [1:0]                i_req_recent_write,
+  input  logic [1:0][TXN_IDX_W-1:0] i_req_recent_idx,
+
   // Protocol credits, used by resends on TXREQ
   input  logic                 i_rd_resend_take,
   input  logic                 i_wr_resend_take,
@@ -50,6 +55,7 @@ module clb_link_rsp
   logic [RSP_LANES-1:0]   lane_is_grant;
   logic [RSP_LANES-1:0]   lane_is_wr_rsp;
   logic [RSP_LANES-1:0]   lane_retry_ok;
+  logic [RSP_LANES-1:0]   lane_early;
   logic [RSP_LANES-1:0]   lane_err;
 
   logic [NUM_CLASSES-1:0][RSP_LANES-1:0] retry_taken_r;
@@ -100,13 +106,27 @@ module clb_link_rsp
     end
   end
 
+  // Find responses sampled no later than the home sampled their request. The tracker state
+  // already shows such a request as sent, so the lane is dropped here.
+  always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      lane_early[l] = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (i_req_recent_valid[s] && (i_req_recent_write[s] == lane_write_txn[l])
+            && (i_req_recent_idx[s] == lane_r[l].txn_id[TXN_IDX_W-1:0])) begin
+          lane_early[l] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Route to the trackers, leaving credit grants to the next stage
   always_comb begin
     for (int l = 0; l < RSP_LANES; l++) begin
-      o_wr_rsp_valid[l]   = (lane_is_wr_rsp[l] && lane_write_txn[l] && lane_wr_idx_ok[l])
-                            || (lane_retry_ok[l] && lane_write_txn[l]);
+      o_wr_rsp_valid[l]   = ((lane_is_wr_rsp[l] && lane_write_txn[l] && lane_wr_idx_ok[l])
+                             || (lane_retry_ok[l] && lane_write_txn[l])) && !lane_early[l];
       o_wr_rsp[l]         = lane_r[l];
-      o_rd_retry_valid[l] = lane_retry_ok[l] && !lane_write_txn[l];
+      o_rd_retry_valid[l] = lane_retry_ok[l] && !lane_write_txn[l] && !lane_early[l];
       o_rd_retry_idx[l]   = lane_r[l].txn_id[RD_IDX_W-1:0];
       lane_err[l]         = lane_valid_r[l] && !o_wr_rsp_valid[l] && !o_rd_retry_valid[l]
                             && !lane_is_grant[l];
@@ -235,6 +255,9 @@ module clb_link_rsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_retry_ok & ~o_rd_retry_valid) == '0);
   wr_taken_routed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_retry_ok & ~(o_wr_rsp_valid & lane_is_retry)) == '0);
+  early_dropped_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((lane_valid_r & lane_early & ~lane_is_grant) & ~lane_err) == '0);
 `endif
 
 endmodule
