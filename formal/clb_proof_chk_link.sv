@@ -8,7 +8,8 @@ module clb_proof_chk_link
   parameter int NUM_RD = 4,
   parameter int NUM_WR = 4,
   localparam int STRB_W = DATA_W / 8,
-  localparam int RD_IDX_W = $clog2(NUM_RD)
+  localparam int RD_IDX_W = $clog2(NUM_RD),
+  localparam int WR_IDX_W = $clog2(NUM_WR)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -30,6 +31,7 @@ module clb_proof_chk_link
   input logic [RSP_LANES-1:0] i_wr_retry_ok,
   input logic i_rxdat_ready,
   input logic i_wline_valid,
+  input logic [WR_IDX_W-1:0] i_wline_idx,
   input logic [DBID_W-1:0] i_wline_dbid,
   input logic [LINE_W-1:0] i_wline_data,
   input logic [LINE_STRB_W-1:0] i_wline_strb,
@@ -61,6 +63,8 @@ module clb_proof_chk_link
   logic o_rxdat_seen_valid;
   logic [RD_IDX_W-1:0] o_rxdat_seen_idx;
   logic o_wline_ready;
+  logic o_wline_delivered_valid;
+  logic [WR_IDX_W-1:0] o_wline_delivered_idx;
   logic o_ack_ready;
   logic o_link_err;
 
@@ -113,9 +117,12 @@ module clb_proof_chk_link
     .o_rxdat_seen_idx  (o_rxdat_seen_idx),
     .i_wline_valid     (i_wline_valid),
     .o_wline_ready     (o_wline_ready),
+    .i_wline_idx       (i_wline_idx),
     .i_wline_dbid      (i_wline_dbid),
     .i_wline_data      (i_wline_data),
     .i_wline_strb      (i_wline_strb),
+    .o_wline_delivered_valid(o_wline_delivered_valid),
+    .o_wline_delivered_idx  (o_wline_delivered_idx),
     .i_ack_valid       (i_ack_valid),
     .o_ack_ready       (o_ack_ready),
     .i_ack             (i_ack),

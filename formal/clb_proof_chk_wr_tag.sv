@@ -27,6 +27,8 @@ module clb_proof_chk_wr_tag
   input logic [RSP_LANES-1:0]   i_rsp_valid,
   input rxrsp_t [RSP_LANES-1:0] i_rsp,
   input logic                   i_dsend_ready,
+  input logic                   i_wline_delivered_valid,
+  input logic [WR_IDX_W-1:0]    i_wline_delivered_idx,
   input logic                   i_ack_ready
 );
 
@@ -84,6 +86,8 @@ module clb_proof_chk_wr_tag
     .i_dsend_ready (i_dsend_ready),
     .o_dsend_idx   (o_dsend_idx),
     .o_dsend_dbid  (o_dsend_dbid),
+    .i_wline_delivered_valid(i_wline_delivered_valid),
+    .i_wline_delivered_idx  (i_wline_delivered_idx),
     .o_ack_valid   (o_ack_valid),
     .i_ack_ready   (i_ack_ready),
     .o_ack         (o_ack),

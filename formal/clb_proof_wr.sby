@@ -79,7 +79,7 @@ order: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ORDER -f rtl/clb.f clb_pro
 fail: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIL -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 acktime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_FAILING -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=12
-failtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAILTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G FAIL_BOUND=10
+failtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAILTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G FAIL_BOUND=10 -G FAIL_REACH=8
 dstime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIR -D CLB_PROOF_WR_DSTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G DSEND_BOUND=12
 reqtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIR -D CLB_PROOF_WR_REQTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G REQ_BOUND=24
 done: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_DONE -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk

@@ -10,6 +10,7 @@ module clb_proof_wr_link
   parameter int ACK_GAP = 2,
   localparam int STRB_W = DATA_W / 8,
   localparam int RD_IDX_W = $clog2(NUM_RD),
+  localparam int WR_IDX_W = $clog2(NUM_WR),
   localparam int BEATS_PER_LINE = LINE_W / DATA_W
 ) (
   input logic                   i_clk,
@@ -24,6 +25,7 @@ module clb_proof_wr_link
   input logic                   i_wr_req_resend,
   input logic [RSP_LANES-1:0]   i_wr_retry_ok,
   input logic                   i_wline_valid,
+  input logic [WR_IDX_W-1:0]    i_wline_idx,
   input logic [DBID_W-1:0]      i_wline_dbid,
   input logic                   i_ack_valid,
   input txrsp_t                 i_ack
@@ -53,6 +55,8 @@ module clb_proof_wr_link
   logic                         o_rxdat_seen_valid;
   logic [RD_IDX_W-1:0]          o_rxdat_seen_idx;
   logic                         o_wline_ready;
+  logic                         o_wline_delivered_valid;
+  logic [WR_IDX_W-1:0]          o_wline_delivered_idx;
   logic                         o_ack_ready;
   logic                         o_link_err;
 
@@ -105,9 +109,12 @@ module clb_proof_wr_link
     .o_rxdat_seen_idx (o_rxdat_seen_idx),
     .i_wline_valid    (i_wline_valid),
     .o_wline_ready    (o_wline_ready),
+    .i_wline_idx      (i_wline_idx),
     .i_wline_dbid     (i_wline_dbid),
     .i_wline_data     ('0),
     .i_wline_strb     ('0),
+    .o_wline_delivered_valid(o_wline_delivered_valid),
+    .o_wline_delivered_idx  (o_wline_delivered_idx),
     .i_ack_valid      (i_ack_valid),
     .o_ack_ready      (o_ack_ready),
     .i_ack            (i_ack),
@@ -148,6 +155,7 @@ module clb_proof_wr_link
   logic   ack_wait_r;
   txreq_t wr_req_r;
   logic   wr_resend_r;
+  logic [WR_IDX_W-1:0] wline_idx_r;
   logic [DBID_W-1:0] wline_dbid_r;
   txrsp_t ack_r;
 
@@ -163,6 +171,7 @@ module clb_proof_wr_link
     end
     wr_req_r     <= i_wr_req;
     wr_resend_r  <= i_wr_req_resend;
+    wline_idx_r  <= i_wline_idx;
     wline_dbid_r <= i_wline_dbid;
     ack_r        <= i_ack;
   end
@@ -180,7 +189,7 @@ module clb_proof_wr_link
     for (int l = 0; l < RSP_LANES; l++) begin
       if (i_wr_retry_ok[l]) assume (o_wr_rsp_valid[l] && (o_wr_rsp[l].kind == RSP_RETRY));
     end
-    if (wline_wait_r) assume (i_wline_valid && (i_wline_dbid == wline_dbid_r));
+    if (wline_wait_r) assume (i_wline_valid && (i_wline_idx == wline_idx_r) && (i_wline_dbid == wline_dbid_r));
     if (ack_wait_r) assume (i_ack_valid && (i_ack == ack_r));
     if (i_wr_req_valid && i_wr_req_resend) assume (o_wr_credit_avail && !i_wr_req.allow_retry);
 `ifdef CLB_PROOF_WR_ACKGAP
@@ -200,6 +209,10 @@ module clb_proof_wr_link
   rxrsp_t [RSP_LANES-1:0] rsp_taken_r;
   logic [DBID_W-1:0]     line_dbid_r;
   logic [DBID_W-1:0]     flit_dbid_r;
+  logic [WR_IDX_W-1:0]   line_idx_r;
+  logic [WR_IDX_W-1:0]   flit_idx_r;
+  logic                  last_flit_r;
+  logic [WR_IDX_W-1:0]   last_flit_idx_r;
   logic [3:0]            owed_r;
   logic [1:0]            flits_r;
   logic [3:0]            ack_stall_r;
@@ -212,6 +225,7 @@ module clb_proof_wr_link
       req_take_r  <= 1'b0;
       req_take2_r <= 1'b0;
       ack_take_r  <= 1'b0;
+      last_flit_r <= 1'b0;
       rsp_in_r    <= '0;
       owed_r      <= '0;
       flits_r     <= '0;
@@ -220,6 +234,7 @@ module clb_proof_wr_link
       req_take_r  <= i_wr_req_valid && o_wr_req_ready;
       req_take2_r <= req_take_r;
       ack_take_r  <= i_ack_valid && o_ack_ready;
+      last_flit_r <= o_txdat_valid && o_txdat.last;
       rsp_in_r    <= i_rxrsp_valid;
       owed_r      <= owed_r + (wline_take ? 4'(BEATS_PER_LINE) : 4'd0) - 4'(o_txdat_valid);
       flits_r     <= flits_r + 2'(o_txdat_valid);
@@ -231,6 +246,9 @@ module clb_proof_wr_link
     rsp_taken_r  <= i_rxrsp;
     if (wline_take) line_dbid_r <= i_wline_dbid;
     flit_dbid_r <= line_dbid_r;
+    if (wline_take) line_idx_r <= i_wline_idx;
+    flit_idx_r      <= line_idx_r;
+    last_flit_idx_r <= flit_idx_r;
   end
 
   // Write responses that reach the trackers: not for a request taken in the two cycles before,
@@ -275,6 +293,12 @@ module clb_proof_wr_link
       if (u_dut.line_valid_r) assert (u_dut.line_dbid_r == line_dbid_r);
       if (!u_dut.line_valid_r) assert (u_dut.beat_r == '0);
       if (o_txdat_valid) assert (o_txdat.dbid == flit_dbid_r);
+
+      // A line is reported delivered, with its tracker, in the cycle after its last flit is on TXDAT
+      assert (o_wline_delivered_valid == last_flit_r);
+      if (o_wline_delivered_valid) assert (o_wline_delivered_idx == last_flit_idx_r);
+      if (u_dut.line_valid_r) assert (u_dut.line_idx_r == line_idx_r);
+      if (o_txdat_valid) assert (u_dut.txdat_idx_r == flit_idx_r);
 `endif
 `ifdef CLB_PROOF_WR_ACKGAP
       // The CompAck port is never closed for more than ACK_GAP cycles in a row
@@ -291,6 +315,7 @@ module clb_proof_wr_link
 `ifdef CLB_PROOF_WR_LINK
       cover (o_txdat_valid && o_txdat.last && (owed_r > 4'(BEATS_PER_LINE)));
       cover (o_txreq_valid && o_txrsp_valid && (o_wr_rsp_valid == 2'b11));
+      cover (o_wline_delivered_valid && o_txdat_valid && (o_txdat.beat == 0));
       cover (rsp_in_r[0] && rsp_taken_r[0].txn_id[TXN_ID_W-1] && (rsp_taken_r[0].kind == RSP_WRITE_GRANT)
              && req_take2_r && (rsp_taken_r[0].txn_id == req_taken2_r.txn_id) && !o_wr_rsp_valid[0]);
 `endif

@@ -17,6 +17,7 @@ module clb_proof_wr_trk
   parameter int ACK_BOUND = 11,
   parameter int ACK_GAP = 2,
   parameter int FAIL_BOUND = 10,
+  parameter int FAIL_REACH = FAIL_BOUND - 1,
   parameter int DSEND_BOUND = 12,
   parameter int REQ_BOUND = 24,
   parameter int DONE_BOUND = 64,
@@ -43,6 +44,8 @@ module clb_proof_wr_trk
   input logic [RSP_LANES-1:0]   i_rsp_valid,
   input rxrsp_t [RSP_LANES-1:0] i_rsp,
   input logic                   i_dsend_ready,
+  input logic                   i_wline_delivered_valid,
+  input logic [WR_IDX_W-1:0]    i_wline_delivered_idx,
   input logic                   i_ack_ready
 );
 
@@ -107,6 +110,8 @@ module clb_proof_wr_trk
     .i_dsend_ready (i_dsend_ready),
     .o_dsend_idx   (o_dsend_idx),
     .o_dsend_dbid  (o_dsend_dbid),
+    .i_wline_delivered_valid(i_wline_delivered_valid),
+    .i_wline_delivered_idx  (i_wline_delivered_idx),
     .o_ack_valid   (o_ack_valid),
     .i_ack_ready   (i_ack_ready),
     .o_ack         (o_ack),
@@ -140,6 +145,7 @@ module clb_proof_wr_trk
   logic [NUM_WR-1:0] req_vec;
   logic [NUM_WR-1:0] dsend_vec;
   logic [NUM_WR-1:0] dsend_take_vec;
+  logic [NUM_WR-1:0] delivered_vec;
   logic              ack_take;
   logic [WR_IDX_W-1:0] req_idx;
 
@@ -155,6 +161,7 @@ module clb_proof_wr_trk
       req_take_vec[t]   = req_vec[t] && i_req_ready;
       dsend_vec[t]      = o_dsend_valid && (o_dsend_idx == WR_IDX_W'(t));
       dsend_take_vec[t] = dsend_vec[t] && i_dsend_ready;
+      delivered_vec[t]  = i_wline_delivered_valid && (i_wline_delivered_idx == WR_IDX_W'(t));
     end
   end
 
@@ -170,6 +177,7 @@ module clb_proof_wr_trk
   logic [NUM_WR-1:0][2:0]        home_r;
   logic [NUM_WR-1:0]             allow_r;
   logic [NUM_WR-1:0]             sent_data_r;
+  logic [NUM_WR-1:0]             delivered_r;
   logic [NUM_WR-1:0][DBID_W-1:0] dbid_r;
   logic [NUM_WR-1:0][BT_IDX_W-1:0] bt_idx_r;
   logic [NUM_WR-1:0]             last_r;
@@ -214,6 +222,7 @@ module clb_proof_wr_trk
       geq_r       <= '0;
       home_r      <= '0;
       sent_data_r <= '0;
+      delivered_r <= '0;
       elders_r    <= '0;
       strong_r    <= i_strong;
     end else begin
@@ -236,6 +245,7 @@ module clb_proof_wr_trk
           geq_r[t]        <= 1'b0;
           home_r[t]       <= H_IDLE;
           sent_data_r[t]  <= 1'b0;
+          delivered_r[t]  <= 1'b0;
         end else begin
           if (chk_vec[t]) begin
             checked_r[t] <= 1'b1;
@@ -251,6 +261,7 @@ module clb_proof_wr_trk
           if (grant_vec[t]) home_r[t] <= H_GRANTED;
           if (comp_vec[t]) home_r[t] <= H_COMPED;
           if (dsend_take_vec[t]) sent_data_r[t] <= 1'b1;
+          if (delivered_vec[t]) delivered_r[t] <= 1'b1;
           if (o_done_vec[t]) begin
             busy_r[t] <= 1'b0;
             home_r[t] <= H_IDLE;
@@ -267,7 +278,7 @@ module clb_proof_wr_trk
   // Neighbour behaviour: allocation, same-line holds, check results and line data
   always_comb begin
     if (!i_rst_n) begin
-      assume (!i_alloc_wr && !i_chk_valid && !i_wdata_valid && (i_rsp_valid == '0));
+      assume (!i_alloc_wr && !i_chk_valid && !i_wdata_valid && (i_rsp_valid == '0) && !i_wline_delivered_valid);
     end
     if (i_rst_n && (busy_r != '0)) assume (i_strong == strong_r);
     if (i_alloc_wr) begin
@@ -283,6 +294,14 @@ module clb_proof_wr_trk
     if (i_wdata_valid) assume ((busy_r[i_wdata_idx] && !data_r[i_wdata_idx]) || alloc_vec[i_wdata_idx]);
   end
 
+  // Link behaviour: the last flit of a line is delivered once, some cycles after its data send
+  always_comb begin
+    if (i_wline_delivered_valid) begin
+      assume (busy_r[i_wline_delivered_idx] && (home_r[i_wline_delivered_idx] == H_GRANTED));
+      assume (sent_data_r[i_wline_delivered_idx] && !delivered_r[i_wline_delivered_idx]);
+    end
+  end
+
   // Home behaviour: a legal response for the state of each tracker
   always_comb begin
     for (int l = 0; l < RSP_LANES; l++) begin
@@ -296,7 +315,7 @@ module clb_proof_wr_trk
     for (int t = 0; t < NUM_WR; t++) begin
       if (grant_vec[t]) assume (home_r[t] == H_REQ);
       if (retry_vec[t]) assume ((home_r[t] == H_REQ) && allow_r[t]);
-      if (comp_vec[t]) assume ((home_r[t] == H_GRANTED) && sent_data_r[t]);
+      if (comp_vec[t]) assume ((home_r[t] == H_GRANTED) && delivered_r[t]);
     end
   end
 
@@ -345,15 +364,16 @@ module clb_proof_wr_trk
   end
 
   // Failing line time: a failing line whose data is complete, whose elders are all done and whose
-  // hold is clear is done within FAIL_BOUND cycles under the same link
+  // hold is clear is done within FAIL_BOUND cycles under the same link. The witness reaches a wait
+  // of FAIL_REACH cycles.
   logic [NUM_WR-1:0]      fail_due;
   logic [NUM_WR-1:0][4:0] fail_wait_r;
-  logic [NUM_WR-1:0]      fail_at_bound;
+  logic [NUM_WR-1:0]      fail_at_reach;
 
   always_comb begin
     for (int t = 0; t < NUM_WR; t++) begin
       fail_due[t]      = busy_r[t] && checked_r[t] && failed_r[t] && data_r[t] && (elders_r[t] == '0) && geq_r[t];
-      fail_at_bound[t] = (32'(fail_wait_r[t]) == FAIL_BOUND - 1);
+      fail_at_reach[t] = (32'(fail_wait_r[t]) == FAIL_REACH);
     end
   end
 
@@ -423,6 +443,8 @@ module clb_proof_wr_trk
   // allocation. Each neighbour answers within its bound: the checker and the W data within
   // CHK_BOUND and DATA_BOUND cycles of allocation, the home within HOME_BOUND cycles of a request,
   // of its data or of a retry (the credit grant), and the link takes an offer within READY_BOUND.
+  // The link delivers a line's last flit at least once a cycle while a data send is older than
+  // HOME_BOUND cycles, as it delivers one line at a time.
   logic [NUM_WR-1:0][CNT_W-1:0] age_r;
   logic [NUM_WR-1:0][CNT_W-1:0] home_wait_r;
   logic [CNT_W-1:0]             req_stall_r;
@@ -443,7 +465,7 @@ module clb_proof_wr_trk
       for (int t = 0; t < NUM_WR; t++) begin
         age_r[t] <= (busy_r[t] && !o_done_vec[t]) ? age_r[t] + 1'b1 : '0;
         if (alloc_vec[t] || req_take_vec[t] || grant_vec[t] || retry_vec[t] || comp_vec[t] || dsend_take_vec[t]
-            || o_done_vec[t]) begin
+            || delivered_vec[t] || o_done_vec[t]) begin
           home_wait_r[t] <= '0;
         end else if (busy_r[t] && ((home_r[t] == H_REQ) || (home_r[t] == H_RETRIED)
                                    || ((home_r[t] == H_GRANTED) && sent_data_r[t]))) begin
@@ -459,7 +481,11 @@ module clb_proof_wr_trk
       if (busy_r[t] && !checked_r[t] && (32'(age_r[t]) >= CHK_BOUND)) assume (chk_vec[t]);
       if (busy_r[t] && !data_r[t] && (32'(age_r[t]) >= DATA_BOUND)) assume (wdata_vec[t]);
       if (busy_r[t] && (home_r[t] == H_REQ) && (32'(home_wait_r[t]) >= HOME_BOUND)) assume (grant_vec[t] || retry_vec[t]);
-      if (busy_r[t] && (home_r[t] == H_GRANTED) && sent_data_r[t] && (32'(home_wait_r[t]) >= HOME_BOUND)) begin
+      if (busy_r[t] && (home_r[t] == H_GRANTED) && sent_data_r[t] && !delivered_r[t]
+          && (32'(home_wait_r[t]) >= HOME_BOUND)) begin
+        assume (i_wline_delivered_valid);
+      end
+      if (busy_r[t] && (home_r[t] == H_GRANTED) && delivered_r[t] && (32'(home_wait_r[t]) >= HOME_BOUND)) begin
         assume (comp_vec[t]);
       end
       if (busy_r[t] && (home_r[t] == H_RETRIED) && (32'(home_wait_r[t]) >= HOME_BOUND)) assume (i_credit_avail);
@@ -630,7 +656,9 @@ module clb_proof_wr_trk
           if (home_r[t] == H_REQ) assert (u_dut.allow_retry_r[t] == allow_r[t]);
           if (u_dut.granted_r[t]) assert (u_dut.dbid_r[t] == dbid_r[t]);
           assert (u_dut.dsend_r[t] == ((home_r[t] == H_GRANTED) && !sent_data_r[t]));
-          if (home_r[t] == H_COMPED) assert (sent_data_r[t]);
+          if (home_r[t] == H_COMPED) assert (sent_data_r[t] && delivered_r[t]);
+          if (delivered_r[t]) assert (sent_data_r[t]);
+          assert (u_dut.delivered_r[t] == delivered_r[t]);
           if (sent_data_r[t]) assert ((home_r[t] == H_GRANTED) || (home_r[t] == H_COMPED));
           assert (u_dut.sent_r[t] == (home_r[t] != H_IDLE));
           if (home_r[t] != H_IDLE) assert (data_r[t]);
@@ -678,7 +706,7 @@ module clb_proof_wr_trk
 `endif
 `ifdef CLB_PROOF_WR_FAILTIME
       cover (u_dut.u_ack.fail_turn_r && ((o_done_vec & fail_due & had_elders_r) != '0));
-      cover ((o_done_vec & fail_at_bound) != '0);
+      cover ((o_done_vec & fail_at_reach) != '0);
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       cover (o_req_valid && i_req_ready && (failed_r != '0) && !o_req_resend);

@@ -36,6 +36,7 @@ module clb_proof_wr_wdat
   logic                   o_wdata_full;
   logic                   o_dsend_ready;
   logic                   o_wline_valid;
+  logic [WR_IDX_W-1:0]    o_wline_idx;
   logic [DBID_W-1:0]      o_wline_dbid;
   logic [LINE_W-1:0]      o_wline_data;
   logic [LINE_STRB_W-1:0] o_wline_strb;
@@ -68,6 +69,7 @@ module clb_proof_wr_wdat
     .i_dsend_dbid  (i_dsend_dbid),
     .o_wline_valid (o_wline_valid),
     .i_wline_ready (i_wline_ready),
+    .o_wline_idx   (o_wline_idx),
     .o_wline_dbid  (o_wline_dbid),
     .o_wline_data  (o_wline_data),
     .o_wline_strb  (o_wline_strb)
@@ -120,8 +122,9 @@ module clb_proof_wr_wdat
     return u_dut.u_slot_q.mem_r[(32'(u_dut.u_slot_q.rd_ptr_r) + k) % NUM_WR];
   endfunction
 
-  logic              wline_wait_r;
-  logic [DBID_W-1:0] wline_dbid_last_r;
+  logic                wline_wait_r;
+  logic [WR_IDX_W-1:0] wline_idx_last_r;
+  logic [DBID_W-1:0]   wline_dbid_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,6 +132,7 @@ module clb_proof_wr_wdat
     end else begin
       wline_wait_r <= o_wline_valid && !i_wline_ready;
     end
+    wline_idx_last_r  <= o_wline_idx;
     wline_dbid_last_r <= o_wline_dbid;
   end
 
@@ -210,14 +214,17 @@ module clb_proof_wr_wdat
 `endif
 `ifdef CLB_PROOF_WR_WDAT
       // The buffer is read only at the slot of a data send not yet read, in order, and each
-      // line goes to the link once, with the DBID of its data send
+      // line goes to the link once, with the tracker and DBID of its data send
       if (ram_read) begin
         assert (read_r < count_r);
         assert (u_dut.u_buf.i_addr == q_idx_r[read_r]);
       end
-      if (wline_wait_r) assert (o_wline_valid && (o_wline_dbid == wline_dbid_last_r));
+      if (wline_wait_r) begin
+        assert (o_wline_valid && (o_wline_idx == wline_idx_last_r) && (o_wline_dbid == wline_dbid_last_r));
+      end
       if (o_wline_valid) begin
         assert (read_r != '0);
+        assert (o_wline_idx == q_idx_r[0]);
         assert (o_wline_dbid == q_dbid_r[0]);
       end
 
@@ -230,13 +237,18 @@ module clb_proof_wr_wdat
         assert (u_dut.cmd_idx_r == q_idx_r[read_r]);
         assert (u_dut.cmd_dbid_r == q_dbid_r[read_r]);
       end
-      if (u_dut.read_pending_r) assert (u_dut.read_dbid_r == q_dbid_r[u_dut.out_count]);
+      if (u_dut.read_pending_r) begin
+        assert (u_dut.read_idx_r == q_idx_r[u_dut.out_count]);
+        assert (u_dut.read_dbid_r == q_dbid_r[u_dut.out_count]);
+      end
       assert (32'(u_dut.u_out_q.rd_ptr_r) < 2);
       assert (32'(u_dut.u_out_q.wr_ptr_r) == ((32'(u_dut.u_out_q.rd_ptr_r) + 32'(u_dut.out_count)) % 2));
       for (int k = 0; k < 2; k++) begin
         if (k < 32'(u_dut.out_count)) begin
           assert (u_dut.u_out_q.mem_r[(32'(u_dut.u_out_q.rd_ptr_r) + k) % 2][DBID_W+LINE_STRB_W+LINE_W-1:LINE_STRB_W+LINE_W]
                   == q_dbid_r[k]);
+          assert (u_dut.u_out_q.mem_r[(32'(u_dut.u_out_q.rd_ptr_r) + k) % 2]
+                  [WR_IDX_W+DBID_W+LINE_STRB_W+LINE_W-1:DBID_W+LINE_STRB_W+LINE_W] == q_idx_r[k]);
         end
       end
 `endif

@@ -96,6 +96,7 @@ module clb_axi_in
   // Write lines to the link
   output logic                o_wline_valid,
   input  logic                i_wline_ready,
+  output logic [WR_IDX_W-1:0] o_wline_idx,
   output logic [DBID_W-1:0]   o_wline_dbid,
   output logic [LINE_W-1:0]   o_wline_data,
   output logic [LINE_STRB_W-1:0] o_wline_strb,
@@ -216,6 +217,7 @@ module clb_axi_in
     .i_dsend_dbid  (i_dsend_dbid),
     .o_wline_valid (o_wline_valid),
     .i_wline_ready (i_wline_ready),
+    .o_wline_idx   (o_wline_idx),
     .o_wline_dbid  (o_wline_dbid),
     .o_wline_data  (o_wline_data),
     .o_wline_strb  (o_wline_strb)

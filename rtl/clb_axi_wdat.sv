@@ -45,6 +45,7 @@ module clb_axi_wdat
   // Lines to the link
   output logic                   o_wline_valid,
   input  logic                   i_wline_ready,
+  output logic [WR_IDX_W-1:0]    o_wline_idx,
   output logic [DBID_W-1:0]      o_wline_dbid,
   output logic [LINE_W-1:0]      o_wline_data,
   output logic [LINE_STRB_W-1:0] o_wline_strb
@@ -69,6 +70,7 @@ module clb_axi_wdat
   } burst_t;
 
   typedef struct packed {
+    logic [WR_IDX_W-1:0]    idx;
     logic [DBID_W-1:0]      dbid;
     logic [LINE_STRB_W-1:0] strb;
     logic [LINE_W-1:0]      data;
@@ -131,6 +133,7 @@ module clb_axi_wdat
   logic                   read_grant;
   logic                   read_first_r;
   logic                   read_pending_r;
+  logic [WR_IDX_W-1:0]    read_idx_r;
   logic [DBID_W-1:0]      read_dbid_r;
   logic [BUF_W-1:0]       ram_rdata;
 
@@ -386,11 +389,13 @@ module clb_axi_wdat
 
   always_ff @(posedge i_clk) begin
     if (read_grant) begin
+      read_idx_r  <= cmd_idx_r;
       read_dbid_r <= cmd_dbid_r;
     end
   end
 
-  assign out_push_line = '{dbid: read_dbid_r, strb: ram_rdata[BUF_W-1:LINE_W], data: ram_rdata[LINE_W-1:0]};
+  assign out_push_line = '{idx: read_idx_r, dbid: read_dbid_r,
+                           strb: ram_rdata[BUF_W-1:LINE_W], data: ram_rdata[LINE_W-1:0]};
 
   // A line read into an empty queue goes to the link at once and is queued only if not taken
   assign out_push = read_pending_r && !(out_empty && i_wline_ready);
@@ -413,6 +418,7 @@ module clb_axi_wdat
   // Present lines to the link
   assign out_line      = out_empty ? out_push_line : out_head;
   assign o_wline_valid = i_rst_n && (!out_empty || read_pending_r);
+  assign o_wline_idx   = out_line.idx;
   assign o_wline_dbid  = out_line.dbid;
   assign o_wline_data  = out_line.data;
   assign o_wline_strb  = out_line.strb;
@@ -448,7 +454,7 @@ module clb_axi_wdat
   ));
   wline_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wline_valid && !i_wline_ready |=> o_wline_valid && $stable(
-    {o_wline_dbid, o_wline_strb, o_wline_data}
+    {o_wline_idx, o_wline_dbid, o_wline_strb, o_wline_data}
   ));
   aw_space_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_aw_push |-> o_aw_space);

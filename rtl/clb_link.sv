@@ -79,9 +79,14 @@ module clb_link
   // Write lines from the write buffer
   input  logic                 i_wline_valid,
   output logic                 o_wline_ready,
+  input  logic [WR_IDX_W-1:0]  i_wline_idx,
   input  logic [DBID_W-1:0]    i_wline_dbid,
   input  logic [LINE_W-1:0]    i_wline_data,
   input  logic [LINE_STRB_W-1:0] i_wline_strb,
+
+  // Write line whose last flit the home sampled at this cycle's opening edge
+  output logic                 o_wline_delivered_valid,
+  output logic [WR_IDX_W-1:0]  o_wline_delivered_idx,
 
   // CompAck
   input  logic                 i_ack_valid,
@@ -130,6 +135,7 @@ module clb_link
   logic [BEATS_PER_LINE-1:0][DATA_W-1:0] line_data_r;
   logic [BEATS_PER_LINE-1:0][STRB_W-1:0] line_strb_r;
   logic [DBID_W-1:0]                     line_dbid_r;
+  logic [WR_IDX_W-1:0]                   line_idx_r;
   logic [BEAT_IDX_W-1:0]                 beat_r;
   logic                                  beat_last;
   logic                                  dat_send;
@@ -138,6 +144,9 @@ module clb_link
   txdat_t                                txdat_r;
   logic [DATA_W-1:0]                     txdat_data_r;
   logic [STRB_W-1:0]                     txdat_be_r;
+  logic [WR_IDX_W-1:0]                   txdat_idx_r;
+  logic                                  delivered_valid_r;
+  logic [WR_IDX_W-1:0]                   delivered_idx_r;
 
   // TXRSP
   logic       txrsp_avail;
@@ -264,6 +273,7 @@ module clb_link
       line_data_r <= i_wline_data;
       line_strb_r <= i_wline_strb;
       line_dbid_r <= i_wline_dbid;
+      line_idx_r  <= i_wline_idx;
     end
   end
 
@@ -283,6 +293,7 @@ module clb_link
       txdat_r.last <= beat_last;
       txdat_data_r <= line_data_r[beat_r];
       txdat_be_r   <= line_strb_r[beat_r];
+      txdat_idx_r  <= line_idx_r;
     end
   end
 
@@ -290,6 +301,24 @@ module clb_link
   assign o_txdat       = txdat_r;
   assign o_txdat_data  = txdat_data_r;
   assign o_txdat_be    = txdat_be_r;
+
+  // Report a line delivered once the home has sampled its last flit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delivered_valid_r <= 1'b0;
+    end else begin
+      delivered_valid_r <= txdat_valid_r && txdat_r.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (txdat_valid_r && txdat_r.last) begin
+      delivered_idx_r <= txdat_idx_r;
+    end
+  end
+
+  assign o_wline_delivered_valid = delivered_valid_r;
+  assign o_wline_delivered_idx   = delivered_idx_r;
 
   // Send CompAck while a credit is held
   assign o_ack_ready = txrsp_avail;
@@ -453,7 +482,7 @@ module clb_link
   wline_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_wline_valid && !o_wline_ready) |=> (i_wline_valid && $stable(
-    i_wline_dbid
+    {i_wline_idx, i_wline_dbid}
   )));
   ack_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ack_valid && !o_ack_ready) |=> (i_ack_valid && $stable(
@@ -496,6 +525,11 @@ module clb_link
       |-> !($past(txreq_take) && ($past(take_txn) == TXN_ID_W'(o_rd_retry_idx[l])))
           && !($past(txreq_take, 2) && ($past(take_txn, 2) == TXN_ID_W'(o_rd_retry_idx[l]))));
   end
+
+  // A line is reported delivered in the cycle after its last flit is on TXDAT
+  delivered_after_last_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wline_delivered_valid |-> $past(o_txdat_valid && o_txdat.last));
 `endif
 
 endmodule

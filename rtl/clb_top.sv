@@ -155,9 +155,12 @@ module clb_top
   logic [DBID_W-1:0]    dsend_dbid;
   logic                 wline_valid;
   logic                 wline_ready;
+  logic [WR_IDX_W-1:0]  wline_idx;
   logic [DBID_W-1:0]    wline_dbid;
   logic [LINE_W-1:0]    wline_data;
   logic [LINE_STRB_W-1:0] wline_strb;
+  logic                 wline_delivered_valid;
+  logic [WR_IDX_W-1:0]  wline_delivered_idx;
 
   // Write completion
   logic                 wdone_valid;
@@ -279,6 +282,7 @@ module clb_top
     .i_dsend_dbid    (dsend_dbid),
     .o_wline_valid   (wline_valid),
     .i_wline_ready   (wline_ready),
+    .o_wline_idx     (wline_idx),
     .o_wline_dbid    (wline_dbid),
     .o_wline_data    (wline_data),
     .o_wline_strb    (wline_strb),
@@ -449,6 +453,8 @@ module clb_top
     .i_dsend_ready (dsend_ready),
     .o_dsend_idx   (dsend_idx),
     .o_dsend_dbid  (dsend_dbid),
+    .i_wline_delivered_valid(wline_delivered_valid),
+    .i_wline_delivered_idx  (wline_delivered_idx),
     .o_ack_valid   (ack_valid),
     .i_ack_ready   (ack_ready),
     .o_ack         (ack),
@@ -513,9 +519,12 @@ module clb_top
     .o_rxdat_seen_idx (rxdat_seen_idx),
     .i_wline_valid    (wline_valid),
     .o_wline_ready    (wline_ready),
+    .i_wline_idx      (wline_idx),
     .i_wline_dbid     (wline_dbid),
     .i_wline_data     (wline_data),
     .i_wline_strb     (wline_strb),
+    .o_wline_delivered_valid(wline_delivered_valid),
+    .o_wline_delivered_idx  (wline_delivered_idx),
     .i_ack_valid      (ack_valid),
     .o_ack_ready      (ack_ready),
     .i_ack            (ack),

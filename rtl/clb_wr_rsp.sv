@@ -20,6 +20,7 @@ module clb_wr_rsp
   input  logic [NUM_WR-1:0]      i_outstanding,
   input  logic [NUM_WR-1:0]      i_allow_retry,
   input  logic [NUM_WR-1:0]      i_granted,
+  input  logic [NUM_WR-1:0]      i_delivered,
   input  logic [NUM_WR-1:0]      i_comp,
 
   // Responses taken, one per tracker at most
@@ -67,7 +68,8 @@ module clb_wr_rsp
 
       lane_grant[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_WRITE_GRANT}} &
                       i_valid & i_outstanding & ~i_granted;
-      lane_comp[l]  = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_COMP}} & i_valid & i_granted & ~i_comp;
+      lane_comp[l]  = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_COMP}} & i_valid & i_granted & i_delivered &
+                      ~i_comp;
       lane_retry[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_RETRY}} &
                       i_valid & i_outstanding & i_allow_retry & ~i_granted;
 

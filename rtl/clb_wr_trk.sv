@@ -53,6 +53,10 @@ module clb_wr_trk
   output logic [WR_IDX_W-1:0]  o_dsend_idx,
   output logic [DBID_W-1:0]    o_dsend_dbid,
 
+  // Line whose last flit the home has sampled
+  input  logic                 i_wline_delivered_valid,
+  input  logic [WR_IDX_W-1:0]  i_wline_delivered_idx,
+
   // CompAck
   output logic                 o_ack_valid,
   input  logic                 i_ack_ready,
@@ -98,6 +102,7 @@ module clb_wr_trk
   logic [NUM_WR-1:0] comp_err_r;
   logic [NUM_WR-1:0] geq_r;
   logic [NUM_WR-1:0] dsend_r;
+  logic [NUM_WR-1:0] delivered_r;
 
   // Entry payload
   logic [LINE_ADDR_W-1:0] line_r [NUM_WR];
@@ -177,15 +182,17 @@ module clb_wr_trk
   logic [NUM_WR-1:0]      dsend_vec;
   logic                   dsend_held;
   logic [NUM_WR-1:0]      dsend_take_vec;
+  logic [NUM_WR-1:0]      delivered_vec;
   line_desc_t             unused_desc;
 
   // Burst geometry and stamps are not needed here
   assign unused_desc = i_alloc_desc;
 
   // Decode input events
-  assign alloc_vec = NUM_WR'(onehot_decode(i_alloc_wr, onehot_idx_t'(i_alloc_wr_idx)));
-  assign chk_vec   = NUM_WR'(onehot_decode(i_chk_valid, onehot_idx_t'(i_chk_idx)));
-  assign wdata_vec = NUM_WR'(onehot_decode(i_wdata_valid, onehot_idx_t'(i_wdata_idx)));
+  assign alloc_vec     = NUM_WR'(onehot_decode(i_alloc_wr, onehot_idx_t'(i_alloc_wr_idx)));
+  assign chk_vec       = NUM_WR'(onehot_decode(i_chk_valid, onehot_idx_t'(i_chk_idx)));
+  assign wdata_vec     = NUM_WR'(onehot_decode(i_wdata_valid, onehot_idx_t'(i_wdata_idx)));
+  assign delivered_vec = NUM_WR'(onehot_decode(i_wline_delivered_valid, onehot_idx_t'(i_wline_delivered_idx)));
 
   // Merge this cycle's check and data events
   assign failed    = checked_r & ~pass_r;
@@ -275,6 +282,7 @@ module clb_wr_trk
     .i_outstanding    (outstanding_r),
     .i_allow_retry    (allow_retry_r),
     .i_granted        (granted_r),
+    .i_delivered      (delivered_r),
     .i_comp           (comp_r),
     .o_grant_vec      (grant_vec),
     .o_comp_vec       (comp_vec),
@@ -382,6 +390,7 @@ module clb_wr_trk
       comp_err_r    <= '0;
       geq_r         <= '0;
       dsend_r       <= '0;
+      delivered_r   <= '0;
     end else begin
       valid_r <= (valid_r & ~done_vec) | alloc_vec;
       tail_r  <= (tail_r & ~done_vec & ~(tail_hit & {NUM_WR{i_alloc_wr}})) | alloc_vec;
@@ -403,6 +412,7 @@ module clb_wr_trk
           comp_err_r[i]    <= 1'b0;
           geq_r[i]         <= 1'b0;
           dsend_r[i]       <= 1'b0;
+          delivered_r[i]   <= 1'b0;
         end else begin
           if (elder_sent_now[i]) begin
             elder_sent_r[i] <= 1'b1;
@@ -448,6 +458,9 @@ module clb_wr_trk
             dsend_r[i] <= 1'b1;
           end else if (dsend_take_vec[i]) begin
             dsend_r[i] <= 1'b0;
+          end
+          if (delivered_vec[i]) begin
+            delivered_r[i] <= 1'b1;
           end
         end
       end
@@ -563,6 +576,14 @@ module clb_wr_trk
   )));
   free_offer_free_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !valid_r[o_free_idx]);
+  delivered_after_dsend_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wline_delivered_valid |-> (valid_r[i_wline_delivered_idx] && granted_r[i_wline_delivered_idx]
+                                 && !dsend_r[i_wline_delivered_idx] && !delivered_r[i_wline_delivered_idx]));
+  comp_delivered_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((comp_r | comp_vec) & valid_r & ~delivered_r) == '0);
+  ack_delivered_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_req & ~delivered_r) == '0);
 `endif
 
 endmodule

@@ -72,6 +72,8 @@ module clb_wr_trk_tb;
   logic                   dsend_ready;
   logic [WR_IDX_W-1:0]    dsend_idx;
   logic [DBID_W-1:0]      dsend_dbid;
+  logic                   delivered_valid;
+  logic [WR_IDX_W-1:0]    delivered_idx;
   logic                   ack_valid;
   logic                   ack_ready;
   txrsp_t                 ack;
@@ -119,6 +121,8 @@ module clb_wr_trk_tb;
     .i_dsend_ready (dsend_ready),
     .o_dsend_idx   (dsend_idx),
     .o_dsend_dbid  (dsend_dbid),
+    .i_wline_delivered_valid(delivered_valid),
+    .i_wline_delivered_idx  (delivered_idx),
     .o_ack_valid   (ack_valid),
     .i_ack_ready   (ack_ready),
     .o_ack         (ack),
@@ -174,6 +178,7 @@ module clb_wr_trk_tb;
   bit                     m_retried [NUM_WR];
   bit                     m_granted [NUM_WR];
   bit                     m_dsent [NUM_WR];
+  bit                     m_delivered [NUM_WR];
   bit                     m_comp [NUM_WR];
   bit                     m_comp_err [NUM_WR];
   int                     m_dbid [NUM_WR];
@@ -193,6 +198,8 @@ module clb_wr_trk_tb;
   rsp_item_t              rsp_q [$];
   due_item_t              data_q [$];
   due_item_t              chk_q [$];
+  due_item_t              delivered_q [$];
+  int                     last_delivered_due;
 
   // Bench state
   int cycle;
@@ -287,6 +294,8 @@ module clb_wr_trk_tb;
     wdata_full   = 1'b0;
     rsp_valid    = '0;
     rsp          = '0;
+    delivered_valid = 1'b0;
+    delivered_idx   = '0;
     lane_legit   = '0;
     bogus_now    = 1'b0;
 
@@ -324,6 +333,12 @@ module clb_wr_trk_tb;
       wdata_idx   = WR_IDX_W'(data_q[pick].idx);
       wdata_full  = chance(50);
       data_q.delete(pick);
+    end
+
+    // Report the last flit of the oldest line sent, as the link does after the home sampled it
+    if ((delivered_q.size() > 0) && (delivered_q[0].due <= cycle)) begin
+      delivered_valid = 1'b1;
+      delivered_idx   = WR_IDX_W'(delivered_q[0].idx);
     end
 
     // Send up to two home responses
@@ -374,6 +389,9 @@ module clb_wr_trk_tb;
         found = 1'b1;
       end else if (!m_granted[idx] && !m_out[idx]) begin
         kind  = chance(50) ? RSP_COMP : RSP_WRITE_GRANT;
+        found = 1'b1;
+      end else if (m_granted[idx] && !m_delivered[idx] && chance(50)) begin
+        kind  = RSP_COMP;
         found = 1'b1;
       end else if (m_granted[idx]) begin
         kind  = chance(50) ? RSP_WRITE_GRANT : RSP_RETRY;
@@ -610,11 +628,20 @@ module clb_wr_trk_tb;
       if (!m_valid[idx] || !m_granted[idx] || m_dsent[idx]) fail_check($sformatf("data send for tracker %0d", idx));
       if (int'(dsend_dbid) != m_dbid[idx]) fail_check($sformatf("data send dbid %0d, expected %0d", dsend_dbid, m_dbid[idx]));
       m_dsent[idx] = 1'b1;
-      push_rsp(cycle + rand_range(3, data_max), RSP_COMP, idx, m_dbid[idx], chance(5));
+      last_delivered_due = (last_delivered_due >= cycle + 4) ? last_delivered_due + 1 : cycle + rand_range(4, data_max);
+      delivered_q.push_back('{due: last_delivered_due, idx: idx});
     end
     dsend_hold_prev = dsend_valid && !dsend_ready;
     dsend_idx_prev  = int'(dsend_idx);
     dsend_dbid_prev = int'(dsend_dbid);
+
+    // The home sends Comp only once it has the line's last flit
+    if (delivered_valid) begin
+      idx = int'(delivered_idx);
+      m_delivered[idx] = 1'b1;
+      void'(delivered_q.pop_front());
+      push_rsp(cycle + rand_range(1, data_max), RSP_COMP, idx, m_dbid[idx], chance(5));
+    end
 
     // Done events, in chain order
     done_count = 0;
@@ -655,6 +682,7 @@ module clb_wr_trk_tb;
             end
           end
           if (!comp_seen) fail_check($sformatf("CompAck for tracker %0d before Comp", idx));
+          if (!m_delivered[idx]) fail_check($sformatf("CompAck for tracker %0d before its last flit", idx));
           if (int'(ack.dbid) != m_dbid[idx]) fail_check("CompAck dbid wrong");
           if (wdone_err !== comp_err) fail_check("done error flag wrong");
           h_state[m_dbid[idx]] = HOME_FREE;
@@ -765,6 +793,7 @@ module clb_wr_trk_tb;
       m_retried[idx]   = 1'b0;
       m_granted[idx]   = 1'b0;
       m_dsent[idx]     = 1'b0;
+      m_delivered[idx] = 1'b0;
       m_comp[idx]      = 1'b0;
       m_comp_err[idx]  = 1'b0;
       done_seen.push_back(1'b0);
@@ -781,9 +810,9 @@ module clb_wr_trk_tb;
   task automatic dump_state();
     for (int i = 0; i < NUM_WR; i++) begin
       if (m_valid[i]) begin
-        $display("  trk %0d seq %0d chain %0d line %h chk %0b pass %0b data %0b hold %0b->%0d geq %0b sent %0b out %0b retried %0b gnt %0b dsent %0b comp %0b",
+        $display("  trk %0d seq %0d chain %0d line %h chk %0b pass %0b data %0b hold %0b->%0d geq %0b sent %0b out %0b retried %0b gnt %0b dsent %0b dlv %0b comp %0b",
                  i, m_seq[i], m_chain[i], m_line[i], m_checked[i], m_pass[i], m_data[i], m_hold[i], m_hold_idx[i],
-                 m_geq[i], m_sent[i], m_out[i], m_retried[i], m_granted[i], m_dsent[i], m_comp[i]);
+                 m_geq[i], m_sent[i], m_out[i], m_retried[i], m_granted[i], m_dsent[i], m_delivered[i], m_comp[i]);
       end
     end
     for (int h = 0; h < home_num; h++) begin
@@ -802,7 +831,7 @@ module clb_wr_trk_tb;
     alloc_on        = 1'b1;
     last_done_cycle = cycle;
     $display("[%0d] phase %s: %0d writes, strong %0b", cycle, name, alloc_target - start_allocs, strong_mode);
-    while ((allocs < alloc_target) || model_busy() || (rsp_q.size() > 0)) begin
+    while ((allocs < alloc_target) || model_busy() || (rsp_q.size() > 0) || (delivered_q.size() > 0)) begin
       @(posedge clk);
       cycle++;
       #1;
@@ -922,6 +951,7 @@ module clb_wr_trk_tb;
     credit_cnt      = 0;
     last_retry_due  = 0;
     last_credit_due = 0;
+    last_delivered_due = 0;
     bogus_prev      = 1'b0;
     req_hold_prev   = 1'b0;
     dsend_hold_prev = 1'b0;
@@ -951,6 +981,8 @@ module clb_wr_trk_tb;
     chk_valid   = 1'b0;
     wdata_valid = 1'b0;
     rsp_valid   = '0;
+    delivered_valid = 1'b0;
+    delivered_idx   = '0;
     req_ready   = 1'b0;
     dsend_ready = 1'b0;
     ack_ready   = 1'b0;
