@@ -30,6 +30,7 @@ module clb_proof_chk_link
   input logic [RSP_LANES-1:0] i_rd_retry_ok,
   input logic [RSP_LANES-1:0] i_wr_retry_ok,
   input logic i_rxdat_ready,
+  input logic [NUM_RD-1:0] i_rd_expect,
   input logic i_wline_valid,
   input logic [WR_IDX_W-1:0] i_wline_idx,
   input logic [DBID_W-1:0] i_wline_dbid,
@@ -113,6 +114,7 @@ module clb_proof_chk_link
     .i_rxdat_ready     (i_rxdat_ready),
     .o_rxdat           (o_rxdat),
     .o_rxdat_data      (o_rxdat_data),
+    .i_rd_expect       (i_rd_expect),
     .o_rxdat_seen_valid(o_rxdat_seen_valid),
     .o_rxdat_seen_idx  (o_rxdat_seen_idx),
     .i_wline_valid     (i_wline_valid),
@@ -148,14 +150,22 @@ module clb_proof_chk_link
     end
   end
 
-  // Request taken in the last cycle
+  // Requests taken in the last two cycles
   logic   taken_r;
   txreq_t taken_req_r;
+  logic   taken2_r;
+  txreq_t taken2_req_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) taken_r <= 1'b0;
-    else taken_r <= o_rd_req_ready || o_wr_req_ready;
-    taken_req_r <= o_wr_req_ready ? i_wr_req : i_rd_req;
+    if (!i_rst_n) begin
+      taken_r  <= 1'b0;
+      taken2_r <= 1'b0;
+    end else begin
+      taken_r  <= o_rd_req_ready || o_wr_req_ready;
+      taken2_r <= taken_r;
+    end
+    taken_req_r  <= o_wr_req_ready ? i_wr_req : i_rd_req;
+    taken2_req_r <= taken_req_r;
   end
 
   // Read flit sampled at the last edge
@@ -168,6 +178,14 @@ module clb_proof_chk_link
     sampled_idx_r <= i_rxdat.txn_id[RD_IDX_W-1:0];
   end
 
+  // Read request of the sampled flit on TXREQ now or in the last cycle, not yet seen by the home
+  logic sampled_early;
+
+  assign sampled_early = (taken_r && !taken_req_r.txn_id[TXN_IDX_W]
+                          && (taken_req_r.txn_id[TXN_IDX_W-1:0] == TXN_IDX_W'(sampled_idx_r)))
+                      || (taken2_r && !taken2_req_r.txn_id[TXN_IDX_W]
+                          && (taken2_req_r.txn_id[TXN_IDX_W-1:0] == TXN_IDX_W'(sampled_idx_r)));
+
   // Properties
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -179,8 +197,9 @@ module clb_proof_chk_link
       if (o_txreq_valid) assert (o_txreq == taken_req_r);
       cover (o_txreq_valid && (o_txreq.tag != '0) && !o_txreq.txn_id[TXN_IDX_W]);
 
-      // Every read flit sampled at RXDAT is reported to the read tracker in the next cycle
-      assert (o_rxdat_seen_valid == sampled_r);
+      // A read flit sampled on RXDAT is reported to the read tracker in the next cycle exactly when
+      // its read expects data and its request was not on TXREQ then or in the cycle before
+      assert (o_rxdat_seen_valid == (sampled_r && i_rd_expect[sampled_idx_r] && !sampled_early));
       if (o_rxdat_seen_valid) assert (o_rxdat_seen_idx == sampled_idx_r);
       cover (o_rxdat_seen_valid && (o_rxdat_seen_idx != '0) && o_rxdat_valid);
     end

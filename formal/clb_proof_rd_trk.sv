@@ -64,6 +64,7 @@ module clb_proof_rd_trk
   logic                      o_unaccepted;
   logic                      o_unexpected;
   logic [RSP_LANES-1:0]      o_retry_ok;
+  logic [NUM_RD-1:0]         o_rd_expect;
 
   clb_rd_trk #(
     .DATA_W(DATA_W),
@@ -109,6 +110,7 @@ module clb_proof_rd_trk
     .o_rxdat_ready       (o_rxdat_ready),
     .i_rxdat             (i_rxdat),
     .i_rxdat_data        (i_rxdat_data),
+    .o_rd_expect         (o_rd_expect),
     .i_rxdat_seen_valid  (i_rxdat_seen_valid),
     .i_rxdat_seen_idx    (i_rxdat_seen_idx),
     .o_rline_valid       (o_rline_valid),
@@ -275,6 +277,24 @@ module clb_proof_rd_trk
     end
   end
 
+  // Requests taken in the last two cycles, which the home has not yet sampled
+  logic                fired_r;
+  logic [RD_IDX_W-1:0] fired_idx_r;
+  logic                fired2_r;
+  logic [RD_IDX_W-1:0] fired2_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fired_r  <= 1'b0;
+      fired2_r <= 1'b0;
+    end else begin
+      fired_r  <= o_req_valid && i_req_ready;
+      fired2_r <= fired_r;
+    end
+    fired_idx_r  <= req_idx;
+    fired2_idx_r <= fired_idx_r;
+  end
+
   // Neighbour behaviour
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -300,8 +320,13 @@ module clb_proof_rd_trk
       // A line is freed only after it was picked for return
       if (i_rfree_valid) assume (out_r[i_rfree_idx]);
 
-      // A flit entering the RXDAT buffer names a read tracker
-      if (i_rxdat_seen_valid) assume (32'(i_rxdat_seen_idx) < NUM_RD);
+      // A flit enters the RXDAT buffer only for a read tracker that expects data, and not while the
+      // home has yet to sample its request
+      if (i_rxdat_seen_valid) begin
+        assume (32'(i_rxdat_seen_idx) < NUM_RD);
+        assume (o_rd_expect[i_rxdat_seen_idx]);
+        assume (!(fired_r && (fired_idx_r == i_rxdat_seen_idx)) && !(fired2_r && (fired2_idx_r == i_rxdat_seen_idx)));
+      end
     end
   end
 

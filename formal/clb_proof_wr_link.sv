@@ -105,6 +105,7 @@ module clb_proof_wr_link
     .i_rxdat_ready    (1'b1),
     .o_rxdat          (o_rxdat),
     .o_rxdat_data     (o_rxdat_data),
+    .i_rd_expect      ('0),
     .o_rxdat_seen_valid(o_rxdat_seen_valid),
     .o_rxdat_seen_idx (o_rxdat_seen_idx),
     .i_wline_valid    (i_wline_valid),

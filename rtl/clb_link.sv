@@ -3,6 +3,7 @@
 module clb_link
   import clb_pkg::*;
   import clb_link_pkg::*;
+  import clb_onehot_pkg::*;
 #(
   parameter int DATA_W = 256,
   parameter int NUM_RD = 96,
@@ -72,7 +73,8 @@ module clb_link
   output rxdat_t               o_rxdat,
   output logic [DATA_W-1:0]    o_rxdat_data,
 
-  // Read data flit entering the RXDAT buffer
+  // Reads that may take a data flit now, and the read flit entering the RXDAT buffer
+  input  logic [NUM_RD-1:0]    i_rd_expect,
   output logic                 o_rxdat_seen_valid,
   output logic [RD_IDX_W-1:0]  o_rxdat_seen_idx,
 
@@ -158,6 +160,10 @@ module clb_link
   logic                     rxdat_in_valid_r;
   rxdat_t                   rxdat_in_r;
   logic [DATA_W-1:0]        rxdat_in_data_r;
+  logic [TXN_IDX_W-1:0]     rxdat_in_idx;
+  logic                     rxdat_read;
+  logic                     rxdat_expected;
+  logic                     rxdat_early;
   logic                     rxdat_drop;
   logic                     rxdat_push;
   logic                     rxdat_pop;
@@ -394,10 +400,24 @@ module clb_link
     end
   end
 
-  // Drop data for a write or unknown transaction
-  assign rxdat_drop = rxdat_in_valid_r
-                      && (rxdat_in_r.txn_id[TXN_ID_W-1]
-                          || (rxdat_in_r.txn_id[TXN_IDX_W-1:0] >= TXN_IDX_W'(NUM_RD)));
+  // Judge each flit against the read tracker state of the cycle that its sampling edge opens. The
+  // tracker shows a read as sent from the cycle after the link takes its request, two edges before
+  // the home samples it, so a flit whose request is on TXREQ in this or the last cycle is refused too.
+  assign rxdat_in_idx   = rxdat_in_r.txn_id[TXN_IDX_W-1:0];
+  assign rxdat_read     = !rxdat_in_r.txn_id[TXN_ID_W-1] && (rxdat_in_idx < TXN_IDX_W'(NUM_RD));
+  assign rxdat_expected = onehot_bit(onehot_vec_t'(i_rd_expect), onehot_idx_t'(rxdat_in_idx));
+
+  always_comb begin
+    rxdat_early = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      if (req_recent_valid[s] && !req_recent_write[s] && (req_recent_idx[s] == rxdat_in_idx)) begin
+        rxdat_early = 1'b1;
+      end
+    end
+  end
+
+  // Drop data for a write, an unknown transaction, or a read that cannot take data yet
+  assign rxdat_drop = rxdat_in_valid_r && !(rxdat_read && rxdat_expected && !rxdat_early);
   assign rxdat_push = rxdat_in_valid_r && !rxdat_drop;
   assign rxdat_pop  = !rxdat_empty && i_rxdat_ready;
 
@@ -525,6 +545,15 @@ module clb_link
       |-> !($past(txreq_take) && ($past(take_txn) == TXN_ID_W'(o_rd_retry_idx[l])))
           && !($past(txreq_take, 2) && ($past(take_txn, 2) == TXN_ID_W'(o_rd_retry_idx[l]))));
   end
+
+  // A read flit enters the buffer only for a read waiting for data whose request the home has sampled
+  rxdat_push_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rxdat_push |-> i_rd_expect[o_rxdat_seen_idx]);
+  rxdat_push_after_req_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rxdat_push && $past(i_rst_n) && $past(i_rst_n, 2))
+    |-> !($past(txreq_take) && ($past(take_txn) == rxdat_in_r.txn_id))
+        && !($past(txreq_take, 2) && ($past(take_txn, 2) == rxdat_in_r.txn_id)));
 
   // A line is reported delivered in the cycle after its last flit is on TXDAT
   delivered_after_last_a :

@@ -67,7 +67,8 @@ module clb_rd_trk
   input  rxdat_t               i_rxdat,
   input  logic [DATA_W-1:0]    i_rxdat_data,
 
-  // Read data flit entering the link's RXDAT buffer
+  // Reads that may take a data flit now, and a flit entering the link's RXDAT buffer
+  output logic [NUM_RD-1:0]    o_rd_expect,
   input  logic                 i_rxdat_seen_valid,
   input  logic [RD_IDX_W-1:0]  i_rxdat_seen_idx,
 
@@ -339,6 +340,9 @@ module clb_rd_trk
 
   assign waiting_data = busy_r & sent_r & ~retried_r & ~rx_done_r;
 
+  // The link judges each read flit against this state in the cycle it enters the RXDAT buffer
+  assign o_rd_expect = waiting_data;
+
   // Decode the flit entering the RXDAT buffer, which answers its read before the tracker takes it
   assign seen_vec = rd_vec_t'(onehot_decode(i_rxdat_seen_valid, onehot_idx_t'(i_rxdat_seen_idx)));
 
@@ -480,7 +484,7 @@ module clb_rd_trk
           end
 
           // Data
-          if (seen_vec[i] && sent_r[i]) begin
+          if (seen_vec[i]) begin
             answered_r[i] <= 1'b1;
           end
           if (rx_done_vec[i]) begin
@@ -598,6 +602,8 @@ module clb_rd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) move_valid |-> !i_done_vec[move_idx]);
   answered_sent_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (answered_r & ~sent_r) == '0);
+  seen_expected_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rxdat_seen_valid |-> waiting_data[i_rxdat_seen_idx]);
   for (genvar l = 0; l < RSP_LANES; l++) begin : g_retry_checks
     retry_answered_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retry_ok[l] |-> !answered_r[i_retry_idx[l]]);

@@ -201,6 +201,7 @@ module clb_top
   logic                 rxdat_ready;
   rxdat_t               rxdat;
   logic [DATA_W-1:0]    rxdat_data;
+  logic [NUM_RD-1:0]    rd_expect;
   logic                 rxdat_seen_valid;
   logic [RD_IDX_W-1:0]  rxdat_seen_idx;
 
@@ -408,6 +409,7 @@ module clb_top
     .o_rxdat_ready       (rxdat_ready),
     .i_rxdat             (rxdat),
     .i_rxdat_data        (rxdat_data),
+    .o_rd_expect         (rd_expect),
     .i_rxdat_seen_valid  (rxdat_seen_valid),
     .i_rxdat_seen_idx    (rxdat_seen_idx),
     .o_rline_valid       (rline_valid),
@@ -515,6 +517,7 @@ module clb_top
     .i_rxdat_ready    (rxdat_ready),
     .o_rxdat          (rxdat),
     .o_rxdat_data     (rxdat_data),
+    .i_rd_expect      (rd_expect),
     .o_rxdat_seen_valid(rxdat_seen_valid),
     .o_rxdat_seen_idx (rxdat_seen_idx),
     .i_wline_valid    (wline_valid),
