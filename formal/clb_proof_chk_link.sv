@@ -168,13 +168,19 @@ module clb_proof_chk_link
     taken2_req_r <= taken_req_r;
   end
 
-  // Read flit sampled at the last edge
+  // Flit sampled at the last edge, and whether it names a read tracker
+  logic                any_sampled_r;
   logic                sampled_r;
   logic [RD_IDX_W-1:0] sampled_idx_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sampled_r <= 1'b0;
-    else sampled_r <= i_rxdat_valid && !i_rxdat.txn_id[TXN_IDX_W] && (32'(i_rxdat.txn_id[TXN_IDX_W-1:0]) < NUM_RD);
+    if (!i_rst_n) begin
+      any_sampled_r <= 1'b0;
+      sampled_r     <= 1'b0;
+    end else begin
+      any_sampled_r <= i_rxdat_valid;
+      sampled_r     <= i_rxdat_valid && !i_rxdat.txn_id[TXN_IDX_W] && (32'(i_rxdat.txn_id[TXN_IDX_W-1:0]) < NUM_RD);
+    end
     sampled_idx_r <= i_rxdat.txn_id[RD_IDX_W-1:0];
   end
 
@@ -185,6 +191,14 @@ module clb_proof_chk_link
                           && (taken_req_r.txn_id[TXN_IDX_W-1:0] == TXN_IDX_W'(sampled_idx_r)))
                       || (taken2_r && !taken2_req_r.txn_id[TXN_IDX_W]
                           && (taken2_req_r.txn_id[TXN_IDX_W-1:0] == TXN_IDX_W'(sampled_idx_r)));
+
+  // Flit dropped in the last cycle
+  logic dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) dropped_r <= 1'b0;
+    else dropped_r <= any_sampled_r && !o_rxdat_seen_valid;
+  end
 
   // Properties
   always @(posedge i_clk) begin
@@ -201,7 +215,9 @@ module clb_proof_chk_link
       // its read expects data and its request was not on TXREQ then or in the cycle before
       assert (o_rxdat_seen_valid == (sampled_r && i_rd_expect[sampled_idx_r] && !sampled_early));
       if (o_rxdat_seen_valid) assert (o_rxdat_seen_idx == sampled_idx_r);
+      if (dropped_r) assert (o_link_err);
       cover (o_rxdat_seen_valid && (o_rxdat_seen_idx != '0) && o_rxdat_valid);
+      cover (sampled_r && i_rd_expect[sampled_idx_r] && taken2_r && !taken_r && sampled_early && !o_rxdat_seen_valid);
     end
   end
 

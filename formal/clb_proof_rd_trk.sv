@@ -424,6 +424,9 @@ module clb_proof_rd_trk
         end
       end
 
+      // Data is expected only for a read sent since its allocation
+      assert ((o_rd_expect & ~sent_m) == '0);
+
       // Invariants that make the check inductive
       assert (sent_m == u_dut.sent_r);
       assert (answered_m == u_dut.answered_r);
