@@ -576,9 +576,11 @@ module clb_hn_chain_tb
     req_rec_t             req_log[$];
     read_rec_t            read_log[$];
     logic [RSP_LANES-1:0] rxrsp_injected;
+    logic                 rxdat_injected;
 
     function new();
       rxrsp_injected = '0;
+      rxdat_injected = 1'b0;
     endfunction
 
     function void set_grant_latency(int min, int max);

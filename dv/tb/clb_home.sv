@@ -158,6 +158,34 @@ module clb_home
     int    credit_delay;
   } forced_retry_t;
 
+  typedef struct {
+    longint            sample_edge;
+    bit                is_dat;
+    rxrsp_t            rsp;
+    rxdat_t            hdr;
+    logic [DATA_W-1:0] data;
+  } forged_t;
+
+  typedef struct {
+    longint              sample_edge;
+    logic [TXN_ID_W-1:0] txn_id;
+    int                  beat;
+    bit                  last;
+    bit                  forged;
+  } rxdat_rec_t;
+
+  typedef struct {
+    longint            sample_edge;
+    logic [DBID_W-1:0] dbid;
+    int                beat;
+    bit                last;
+  } txdat_rec_t;
+
+  typedef struct {
+    longint            sample_edge;
+    logic [DBID_W-1:0] dbid;
+  } txrsp_rec_t;
+
   // Settings
   int        num_trackers = NUM_TRACKERS;
   int        grant_min = 10;
@@ -243,6 +271,14 @@ module clb_home
   longint        data_retry_due;
   longint        data_retry_sent;
   rxrsp_t        data_retry_pending;
+  // Forged flits, each driven so that the bridge samples it at a chosen edge, and TXREQ credits
+  // given at chosen edges. Edges are numbered by the cycle count of the home.
+  forged_t       forged_q[$];
+  longint        req_credit_edges[$];
+  logic          rxdat_injected;
+  rxdat_rec_t    rxdat_log[$];
+  txdat_rec_t    txdat_log[$];
+  txrsp_rec_t    txrsp_log[$];
 
   // Settings API
   function automatic void set_trackers(int n);
@@ -353,6 +389,88 @@ module clb_home
     data_retry_offset = (offset < 0) ? 0 : offset;
     data_retry_due = -1;
     data_retry_sent = -1;
+  endfunction
+
+  // Drive a response outside the bookkeeping of the home so that the bridge samples it at sample_edge. The
+  // flit takes a lane that holds a credit, and a missed edge counts as an error of the home.
+  function automatic void forge_rsp(input longint sample_edge, input rsp_kind_e kind, input req_class_e cls,
+                                    input logic [TXN_ID_W-1:0] txn_id, input logic [DBID_W-1:0] dbid,
+                                    input bit err);
+    forged_t entry;
+    entry = '{default: '0};
+    entry.sample_edge = sample_edge;
+    entry.rsp.kind = kind;
+    entry.rsp.cls = cls;
+    entry.rsp.txn_id = txn_id;
+    entry.rsp.dbid = dbid;
+    entry.rsp.err = err;
+    forged_q.push_back(entry);
+  endfunction
+
+  // Drive one read data flit outside the bookkeeping of the home so that the bridge samples it at sample_edge.
+  // The home's own flit of that cycle waits one cycle.
+  function automatic void forge_dat(input longint sample_edge, input logic [TXN_ID_W-1:0] txn_id, input int beat,
+                                    input bit last, input logic [DATA_W-1:0] data);
+    forged_t entry;
+    entry = '{default: '0};
+    entry.sample_edge = sample_edge;
+    entry.is_dat = 1'b1;
+    entry.hdr.txn_id = txn_id;
+    entry.hdr.beat = BEAT_NUM_W'(beat);
+    entry.hdr.last = last;
+    entry.data = data;
+    forged_q.push_back(entry);
+  endfunction
+
+  // Return one TXREQ credit whose pulse the bridge samples at sample_edge, beside those of set_credits
+  function automatic void give_txreq_credit(input longint sample_edge);
+    req_credit_edges.push_back(sample_edge);
+  endfunction
+
+  // Record a TXRSP or TXDAT flit at the edge that samples it, and a RXDAT flit at the edge at which the
+  // bridge samples it
+  function automatic void log_txrsp(input txrsp_t flit);
+    txrsp_rec_t rec;
+    rec.sample_edge = cycle;
+    rec.dbid = flit.dbid;
+    txrsp_log.push_back(rec);
+  endfunction
+
+  function automatic void log_txdat(input txdat_t hdr);
+    txdat_rec_t rec;
+    rec.sample_edge = cycle;
+    rec.dbid = hdr.dbid;
+    rec.beat = int'(hdr.beat);
+    rec.last = hdr.last;
+    txdat_log.push_back(rec);
+  endfunction
+
+  function automatic void log_rxdat(input rxdat_t hdr, input bit forged);
+    rxdat_rec_t rec;
+    rec.sample_edge = cycle + 1;
+    rec.txn_id = hdr.txn_id;
+    rec.beat = int'(hdr.beat);
+    rec.last = hdr.last;
+    rec.forged = forged;
+    rxdat_log.push_back(rec);
+  endfunction
+
+  // Take the forged flit of one kind due at the coming edge, and report those whose edge has passed
+  function automatic bit take_forged(input bit is_dat, output forged_t entry);
+    for (int i = 0; i < forged_q.size(); i++) begin
+      if (forged_q[i].is_dat != is_dat) continue;
+      if (forged_q[i].sample_edge <= cycle) begin
+        fail($sformatf("forged %s for edge %0d not driven in time", is_dat ? "RXDAT flit" : "response",
+                       forged_q[i].sample_edge));
+        forged_q.delete(i);
+        i--;
+      end else if (forged_q[i].sample_edge == cycle + 1) begin
+        entry = forged_q[i];
+        forged_q.delete(i);
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // Memory API
@@ -510,6 +628,8 @@ module clb_home
     inject_q.delete();
     inject_sent = inject_queued;
     data_retry_armed = 1'b0;
+    forged_q.delete();
+    req_credit_edges.delete();
   endfunction
 
   // Start a read or write once its line is free
@@ -715,6 +835,7 @@ module clb_home
   // Check and merge one write data flit
   function automatic void take_data(txdat_t hdr, logic [DATA_W-1:0] data, logic [STRB_W-1:0] be);
     int t;
+    log_txdat(hdr);
     t = dbid_trk[hdr.dbid];
     if (dat_cur_dbid >= 0 && dat_cur_dbid != int'(hdr.dbid))
       fail($sformatf("TXDAT dbid 0x%02h interleaved with unfinished dbid 0x%02h", hdr.dbid, dat_cur_dbid));
@@ -877,6 +998,34 @@ module clb_home
     end
     sent = 0;
 
+    // Send a forged flit due at the coming edge first. Like an injected flit it only spends a credit.
+    begin
+      forged_t entry;
+      if (take_forged(1'b0, entry)) begin
+        if (lanes.size() == 0) begin
+          fail($sformatf("forged %s txn 0x%02h for edge %0d found no RXRSP lane with a credit",
+                         entry.rsp.kind.name(), entry.rsp.txn_id, entry.sample_edge));
+        end else begin
+          rsp_rec_t rec;
+          int lane;
+          lane = lanes.pop_front();
+          valid[lane] = 1'b1;
+          flits[lane] = entry.rsp;
+          injected[lane] = 1'b1;
+          rx_rsp_crd[lane]--;
+          sent++;
+          rec.cycle = cycle;
+          rec.rsp = entry.rsp;
+          rec.lane = lane;
+          rec.injected = 1'b1;
+          rsp_log.push_back(rec);
+          if (verbose)
+            $display("[home] %0d forged rsp lane %0d %s cls %0d txn 0x%02h dbid 0x%02h", cycle, lane,
+                     entry.rsp.kind.name(), entry.rsp.cls, entry.rsp.txn_id, entry.rsp.dbid);
+        end
+      end
+    end
+
     // Send an injected flit ahead of the queue. It only spends a link credit.
     if (inject_q.size() > 0 && lanes.size() > 0) begin
       rsp_rec_t rec;
@@ -977,11 +1126,30 @@ module clb_home
 
   // Send the next read data flit, one line at a time
   function automatic void send_read_data(output logic valid, output rxdat_t hdr,
-                                         output logic [DATA_W-1:0] data);
+                                         output logic [DATA_W-1:0] data, output logic forged);
     int t;
+    forged_t entry;
     valid = 1'b0;
     hdr = '0;
     data = '0;
+    forged = 1'b0;
+
+    // Send a forged flit due at the coming edge in place of the home's own
+    if (take_forged(1'b1, entry)) begin
+      if (rx_dat_crd == 0) begin
+        fail($sformatf("forged RXDAT txn 0x%02h beat %0d for edge %0d found no RXDAT credit", entry.hdr.txn_id,
+                       entry.hdr.beat, entry.sample_edge));
+        return;
+      end
+      valid = 1'b1;
+      hdr = entry.hdr;
+      data = entry.data;
+      forged = 1'b1;
+      rx_dat_crd--;
+      log_rxdat(hdr, 1'b1);
+      if (verbose) $display("[home] %0d forged rxdat txn 0x%02h beat %0d", cycle, hdr.txn_id, hdr.beat);
+      return;
+    end
 
     // Take two reads at once when asked to interleave them
     if (rd_cur < 0 && interleave_left > 0) begin
@@ -1005,6 +1173,7 @@ module clb_home
     hdr.last = (rd_beat == BEATS - 1);
     data = trk[t].data[rd_beat*DATA_W+:DATA_W];
     rx_dat_crd--;
+    log_rxdat(hdr, 1'b0);
     if (rd_beat == 0) begin
       read_rec_t rec;
       rec.cycle = cycle;
@@ -1080,6 +1249,7 @@ module clb_home
     logic dat_valid;
     rxdat_t dat_hdr;
     logic [DATA_W-1:0] dat_data;
+    logic dat_forged;
     logic [2:0] lcrd;
 
     cycle++;
@@ -1094,6 +1264,7 @@ module clb_home
       o_rxrsp_valid <= '0;
       o_rxrsp <= '0;
       rxrsp_injected <= '0;
+      rxdat_injected <= 1'b0;
       o_rxdat_valid <= 1'b0;
       o_rxdat <= '0;
       o_rxdat_data <= '0;
@@ -1114,6 +1285,7 @@ module clb_home
       // Take the flits of the bridge against the credits it holds
       if (i_txrsp_valid === 1'b1) begin
         take_credit(CH_RSP, "TXRSP");
+        log_txrsp(i_txrsp);
         take_ack(i_txrsp);
       end
       if (i_txdat_valid === 1'b1) begin
@@ -1131,7 +1303,7 @@ module clb_home
       serve_owed();
       release_comps();
       send_responses(rsp_valid, rsp_flits, rsp_injected);
-      send_read_data(dat_valid, dat_hdr, dat_data);
+      send_read_data(dat_valid, dat_hdr, dat_data, dat_forged);
       place_data_retry(rsp_valid, rsp_flits, rsp_injected);
 
       // Return transmit credits, one a cycle per channel, up to the setting
@@ -1144,6 +1316,16 @@ module clb_home
           if (req_credit_due[0] > cycle) lcrd[c] = 1'b0;
           else void'(req_credit_due.pop_front());
         end
+        if (c == CH_REQ && req_credit_edges.size() > 0) begin
+          if (req_credit_edges[0] <= cycle) begin
+            fail($sformatf("TXREQ credit for edge %0d not given in time", req_credit_edges[0]));
+            void'(req_credit_edges.pop_front());
+          end else if (req_credit_edges[0] == cycle + 1) begin
+            if (lcrd[c] || tx_out[c] >= LCRD_MAX) fail("TXREQ credit asked for beside a full or a regular one");
+            lcrd[c] = 1'b1;
+            void'(req_credit_edges.pop_front());
+          end
+        end
         if (lcrd[c]) tx_out[c]++;
         tx_fresh[c] = lcrd[c];
       end
@@ -1151,6 +1333,7 @@ module clb_home
       o_rxrsp_valid <= rsp_valid;
       o_rxrsp <= rsp_flits;
       rxrsp_injected <= rsp_injected;
+      rxdat_injected <= dat_forged;
       o_rxdat_valid <= dat_valid;
       o_rxdat <= dat_hdr;
       o_rxdat_data <= dat_data;
@@ -1183,6 +1366,7 @@ module clb_home
     o_rxrsp_valid = '0;
     o_rxrsp = '0;
     rxrsp_injected = '0;
+    rxdat_injected = 1'b0;
     o_rxdat_valid = 1'b0;
     o_rxdat = '0;
     o_rxdat_data = '0;

@@ -73,13 +73,14 @@
         model.txreq(3'(txreq.op), txreq.txn_id, txreq.line, txreq.tag, txreq.master, txreq.non_secure,
                     txreq.allow_retry);
       end
-      // Skip injected responses, which the bridge must drop
+      // Skip injected and forged flits, which the bridge must drop
       for (int lane = 0; lane < RSP_LANES; lane++) begin
         if (rxrsp_valid[lane] && !u_home.rxrsp_injected[lane])
           model.rxrsp(2'(rxrsp[lane].kind), 1'(rxrsp[lane].cls), rxrsp[lane].txn_id, rxrsp[lane].dbid,
                       rxrsp[lane].err);
       end
-      if (rxdat_valid) model.rxdat(rxdat.txn_id, int'(rxdat.beat), rxdat.err, 256'(rxdat_data));
+      if (rxdat_valid && !u_home.rxdat_injected)
+        model.rxdat(rxdat.txn_id, int'(rxdat.beat), rxdat.err, 256'(rxdat_data));
       if (txrsp_valid) model.compack(txrsp.dbid);
 
       // Observations at the home
