@@ -88,7 +88,10 @@ module clb_top_sva
     bit                     fail_known;
     bit                     pass_known;
     bit                     sent;
+    bit                     waiting;
+    bit                     resent;
     bit                     granted;
+    int                     beats;
     bit                     comp;
     bit                     acked;
     int                     wait_cycles;
@@ -313,6 +316,26 @@ module clb_top_sva
         ar_out[i_arid]++;
       end
 
+      // Home responses, judged before this edge's requests and data, in lane order. The bridge drops a
+      // response in the wrong state: a Retry or WriteGrant that comes no later than the edge of its
+      // request or re-send, a Retry of a re-send, a second answer, and a Comp that comes no later than
+      // the edge of the line's last TXDAT flit. Only those it must take are recorded.
+      for (int l = 0; l < RSP_LANES; l++) begin
+        if (i_rxrsp_valid[l]) hit = find_txn(i_rxrsp[l].txn_id);
+        else hit = -1;
+        if ((hit >= 0) && (i_rxrsp[l].kind == RSP_RETRY) && (i_rxrsp[l].cls == CLASS_WRITE)
+            && wlines[hit].waiting && !wlines[hit].resent)
+          wlines[hit].waiting = 0;
+        if ((hit >= 0) && (i_rxrsp[l].kind == RSP_WRITE_GRANT) && wlines[hit].waiting) begin
+          wlines[hit].waiting = 0;
+          wlines[hit].granted = 1;
+          wlines[hit].dbid    = i_rxrsp[l].dbid;
+        end
+        if ((hit >= 0) && (i_rxrsp[l].kind == RSP_COMP) && wlines[hit].granted && !wlines[hit].comp
+            && (wlines[hit].beats == BEATS_PER_LINE))
+          wlines[hit].comp = 1;
+      end
+
       // Downstream requests
       if (o_txreq_valid && o_txreq.txn_id[TXN_IDX_W]) begin
         if (o_txreq.allow_retry) begin
@@ -324,13 +347,19 @@ module clb_top_sva
           if (hit < 0) begin
             req_unmatched_r <= 1;
           end else begin
-            wlines[hit].sent = 1;
-            wlines[hit].txn  = o_txreq.txn_id;
+            wlines[hit].sent    = 1;
+            wlines[hit].waiting = 1;
+            wlines[hit].txn     = o_txreq.txn_id;
             if (wlines[hit].fail_known) req_failing_r <= 1;
           end
         end else begin
           hit = find_txn(o_txreq.txn_id);
-          if ((hit < 0) || (wlines[hit].line != o_txreq.line) || (wlines[hit].tag != o_txreq.tag)) resend_bad_r <= 1;
+          if ((hit < 0) || (wlines[hit].line != o_txreq.line) || (wlines[hit].tag != o_txreq.tag)) begin
+            resend_bad_r <= 1;
+          end else begin
+            wlines[hit].waiting = 1;
+            wlines[hit].resent  = 1;
+          end
         end
       end
       if (o_txreq_valid && !o_txreq.txn_id[TXN_IDX_W]) begin
@@ -344,21 +373,6 @@ module clb_top_sva
         if (hit == 0) req_tag_bad_r <= 1;
       end
 
-      // Home responses
-      for (int l = 0; l < RSP_LANES; l++) begin
-        if (i_rxrsp_valid[l] && (i_rxrsp[l].kind == RSP_WRITE_GRANT)) begin
-          hit = find_txn(i_rxrsp[l].txn_id);
-          if (hit >= 0) begin
-            wlines[hit].granted = 1;
-            wlines[hit].dbid    = i_rxrsp[l].dbid;
-          end
-        end
-        if (i_rxrsp_valid[l] && (i_rxrsp[l].kind == RSP_COMP)) begin
-          hit = find_txn(i_rxrsp[l].txn_id);
-          if (hit >= 0) wlines[hit].comp = 1;
-        end
-      end
-
       // Write data goes only to a granted line
       if (o_txdat_valid) begin
         hit = -1;
@@ -366,6 +380,7 @@ module clb_top_sva
           if (wlines[n].granted && !wlines[n].acked && (wlines[n].dbid == o_txdat.dbid)) hit = n;
         end
         if ((hit < 0) || wlines[hit].fail_known) dat_bad_r <= 1;
+        if (hit >= 0) wlines[hit].beats++;
       end
 
       // CompAck order within the chain
