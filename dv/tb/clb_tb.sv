@@ -321,6 +321,7 @@ module clb_tb
   `include "clb_tests_pend.svh"
   `include "clb_tests_cov.svh"
   `include "clb_tests_fail_wait.svh"
+  `include "clb_tests_early.svh"
 
   // Test dispatcher
   initial begin
@@ -345,6 +346,7 @@ module clb_tb
     if (!found) run_pend_test(test_name, found);
     if (!found) run_cov_test(test_name, found);
     if (!found) run_fail_wait_test(test_name, found);
+    if (!found) run_early_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
