@@ -316,6 +316,13 @@ Other features
    * - Retry in a wrong state (a second Retry, a Retry of a re-sent request, after WriteGrant or after
        read data), dropped without being counted, so that a later extra CreditGrant is dropped too
      - ``link_retry_dropped_read``, ``link_retry_dropped_write``
+   * - Retry of a read whose data has been sampled: one edge after its first flit, in the first flit's
+       edge, and while its last flit is in the RXDAT buffer
+     - ``link_retry_answered_read``
+   * - Responses and read data sampled no later than the edge at which the home samples their request
+       or re-send, and a Comp sampled no later than the edge at which the home samples the write's
+       last data flit, each followed by the home's real answer
+     - ``link_early_response``, ``link_early_comp``
    * - Re-sent request ahead of new requests after a CreditGrant, with one TXREQ credit
      - ``link_resend_first``, and the home model's check in every test
    * - Valid and credit outputs low in every reset cycle, the first included, at power-up and in
