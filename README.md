@@ -251,8 +251,8 @@ are listed in `tools/README.rst`.
 | Branch coverage of the RTL | 90% | 97.7% (large), 97.7% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +38.3 ps by the layout estimate, +51.9 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 201,882, of which 40,136 registers | area 37,999.0 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +79.7 ps by the layout estimate, +186.1 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 194,374, of which 40,334 registers | area 37,387.7 um2 | `make synth` |
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
@@ -347,17 +347,17 @@ The full-size design is synthesized and timed by `make synth`. It has about 200,
 `make pnr` lays out a reduced build from the same `syn/config.mk` and `syn/constraints.sdc`
 (`CLB_SIZE=reduced`): DATA_W=256, NUM_RD=18, NUM_WR=8, NUM_REGIONS=2. That is the smallest size that
 keeps the 256-bit data path and maps both buffers to fakeram7_64x256 macros (seven macros, placed with
-their halo). The reset is timed from the clock tree on. The layout took 1 min 40 s on four cores
-(`PNR_CORES=4`), after 7 s of synthesis, with the machine otherwise lightly loaded.
+their halo). The reset is timed from the clock tree on. The layout took 2 min 20 s on four cores
+(`PNR_CORES=4`), after 52 s of synthesis, on a machine busy with other builds.
 
 | Figure | Required | Measured | Target of make |
 |---|---|---|---|
-| Cells after layout | none | 70,137 standard cells, 7 RAM macros (55,490 after synthesis, 14,213 of them registers) | `make pnr` |
-| Area and utilization | none | 9,442.2 um2 of cells, 10,892.7 um2 of macros, 43.1% | `make pnr` |
-| Routed nets, router DRC | all routed, no violation | 72,505 of 72,505, 0 | `make pnr` |
-| Setup slack, WC and BC | 0 ps or more | +450.4 ps and +800.5 ps, no negative slack | `make pnr` |
-| Hold slack, WC and BC | 0 ps or more | +65.6 ps and +7.5 ps, no negative slack | `make pnr` |
-| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 12 s on four threads | `make eq` |
+| Cells after layout | none | 69,844 standard cells, 7 RAM macros (55,742 after synthesis, 14,265 of them registers) | `make pnr` |
+| Area and utilization | none | 9,415.6 um2 of cells, 10,892.7 um2 of macros, 42.9% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 72,199 of 72,199, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +239.1 ps and +730.6 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +64.8 ps and +8.6 ps, no negative slack | `make pnr` |
+| Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 14 s on four threads | `make eq` |
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
 | Control outputs after reset, from X | all known | all known from the third clock edge of reset, and every valid, ready and link credit low in every reset cycle | `make gls` |
@@ -419,6 +419,12 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 - Each source of the home node's error record reports one error a cycle (every port, the trackers and
   the snoop unit). Other unexpected flits of that cycle are dropped without setting their port's
   sticky STATUS bit.
+- On a cache port, once flits of a snoop's data have been taken before a SnpResp that announces no
+  data, the rest of that line is BAD_ID and the line stays open, so later lines on that TXDAT channel
+  are refused as DATA_BEYOND until the next reset, against the rule that other traffic goes on. A
+  second SnpResp without data for a snoop whose first response announced data is recorded as
+  NO_WAITER, and it also makes that snoop's data flits in its own cycle and the next BAD_ID. No
+  listed test sends either.
 - While many cache reads are parked, every tracker that ends wakes all of them, and their new
   lookups hold back new requests. With 12 reads parked across three full sets, I/O ReadOnce requests
   were served about once every 60 cycles in a scratch run of the large build. No listed test measures
@@ -431,12 +437,21 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
   data flit beyond a line, predict PARK_COUNT only in `hn_cex_victim_recorded`, and check
   SF_EVICT_COUNT within a range, because a tracker reused on the same line can hide an eviction at
   the ports. The chain test with the bridge in front has no reset in mid-traffic.
+- When one write has two responses in one cycle and the one on lane 0 is dropped in the wrong state,
+  the one on lane 1 is dropped with it, even where it is in the right state (for example a second
+  WriteGrant on lane 0 beside the Comp on lane 1). LINK_ERR is set and the write stays outstanding
+  until the next reset. Lane 1 is masked whenever lane 0 holds any in-range write response for the
+  same tracker, rather than only one that lane 0's tracker takes. No listed test sends such a pair.
+- The bridge takes every RXDAT flit from its buffer in the cycle after the flit arrives, so no test
+  can hold a read's first flit there. `link_retry_answered_read` places its third Retry while the
+  line's last flit is in the buffer, and a Retry behind a first flit that waits there is covered only
+  by the read units' proof (`rd_retry`).
 - In strong mode a read held on an older write keeps its read tracker until that write is done. A
   master whose W data depends on a read that reaches the port behind more held reads than there are
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
   states this as a rule for the masters, and `test_pend_held_reads_one_free` runs the largest legal
   case.
-- The reduced layout has 55,490 cells after synthesis, above the 40,000 cells at which a block is laid
+- The reduced layout has 55,742 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
 - The whole-bridge checks of `make formal` are bounded. The whole-bridge read order check is not in
