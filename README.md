@@ -248,7 +248,7 @@ are listed in `tools/README.rst`.
 | Ordered write bandwidth | 90% of peak | 95.2% to 95.5% (large), 95.1% to 95.5% (small), five seeds each | one ID, strong mode, grant latency 40 to 100, 5% retried, 48,000 beats measured (`perf_write_bw`) | `make test` |
 | Full duplex, large build | none | reads 95.2%, writes 95.5% | 8 read IDs and 4 write IDs, INCR16, latency 60 to 100, 5% retried (`perf_duplex`) | `make test` |
 | Line coverage of the RTL | 90% | 99.8% (large), 99.8% (small) | first listed seed of each test, no `perf_` tests, merged per build | `make coverage` |
-| Branch coverage of the RTL | 90% | 97.7% (large), 97.7% (small) | as above | `make coverage` |
+| Branch coverage of the RTL | 90% | 97.8% (large), 97.8% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
 | Worst setup slack at 360 MHz, large build | 0 ps or more | +79.7 ps by the layout estimate, +186.1 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
