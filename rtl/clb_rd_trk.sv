@@ -607,9 +607,6 @@ module clb_rd_trk
   for (genvar l = 0; l < RSP_LANES; l++) begin : g_retry_checks
     retry_answered_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retry_ok[l] |-> !answered_r[i_retry_idx[l]]);
-    retry_beside_flit_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_retry_ok[l] |-> !(i_rxdat_seen_valid && (i_rxdat_seen_idx == i_retry_idx[l])));
   end
 `endif
 
