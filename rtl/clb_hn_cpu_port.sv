@@ -8,7 +8,8 @@ module clb_hn_cpu_port
   parameter int DATA_W = 256,
   parameter int NUM_HT = 128,
   parameter int PORT_IDX = 0,
-  localparam int STRB_W = DATA_W / 8
+  localparam int STRB_W = DATA_W / 8,
+  localparam int HT_W = (NUM_HT > 1) ? $clog2(NUM_HT) : 1
 ) (
   input  logic                 i_clk,
   input  logic                 i_rst_n,
@@ -61,6 +62,7 @@ module clb_hn_cpu_port
   output logic [STRB_W-1:0]    o_wdat_be,
   input  logic [NUM_HT-1:0]    i_wdat_open,
   input  logic [NUM_HT-1:0]    i_snpdat_open,
+  input  logic [NUM_HT-1:0]    i_snprsp_open,
 
   // CompAck
   output logic                 o_ack_valid,
@@ -107,6 +109,10 @@ module clb_hn_cpu_port
   logic                 dat_have;
   logic                 dat_snoop;
   logic [NUM_HT-1:0]    dat_open;
+  logic [HT_W-1:0]      rsp_htid;
+  logic [HT_W-1:0]      held_htid;
+  logic                 held_same;
+  logic                 rsp_close;
   logic                 close_now;
   logic                 close_held;
   logic                 dat_shut;
@@ -212,12 +218,19 @@ module clb_hn_cpu_port
   assign dat_snoop = (i_txdat.kind == CDAT_SNOOP);
   assign dat_open  = dat_snoop ? i_snpdat_open : i_wdat_open;
 
-  // Refuse snoop data behind a SnpResp without data for the same snoop. The snoop unit clears its
-  // pending bit two edges after this port samples the response (snprsp_r, then pend_r), so both the
-  // response sampled with the flit and the one held in snprsp_r are compared here.
-  assign close_now  = rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data &&
-    (i_txrsp.id == i_txdat.id);
-  assign close_held = snprsp_valid_r && !snprsp_r.data && (DBID_W'(snprsp_r.htid) == i_txdat.id);
+  // Refuse snoop data behind the SnpResp without data that its snoop takes. The snoop unit clears its
+  // pending bit two edges after this port samples the response (snprsp_r, then pend_r), so the response
+  // sampled with the flit and the one held in snprsp_r are both compared here. A sampled response is
+  // the snoop's own only while the snoop is pending and no earlier response of it is held, because the
+  // snoop unit takes the held one first and drops the later one as NO_WAITER.
+  assign rsp_htid   = HT_W'(i_txrsp.id);
+  assign held_htid  = HT_W'(snprsp_r.htid);
+  assign held_same  = snprsp_valid_r && (held_htid == rsp_htid);
+  assign rsp_close  = rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data && i_snprsp_open[rsp_htid] &&
+    !held_same;
+  assign close_now  = rsp_close && (i_txrsp.id == i_txdat.id);
+  assign close_held = snprsp_valid_r && !snprsp_r.data && i_snprsp_open[held_htid] &&
+    (DBID_W'(snprsp_r.htid) == i_txdat.id);
   assign dat_shut   = dat_snoop && (close_now || close_held);
 
   clb_hn_io_beat #(
@@ -487,16 +500,22 @@ module clb_hn_cpu_port
   one_event_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ack_valid && o_snprsp_valid));
 
-  // Snoop data sampled with a SnpResp without data for its snoop, or one edge later, is BAD_ID; the
-  // snoop unit closes the snoop for later flits
+  // Snoop data sampled with the SnpResp without data that the snoop unit takes at the next edge, or
+  // sampled at that edge, is BAD_ID; the snoop unit closes the snoop for later flits
   snpdat_with_no_data_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_txdat_valid && dat_have && dat_snoop && rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data &&
-     (i_txrsp.id == i_txdat.id)) |-> (dat_err_kind == ERR_BAD_ID));
+    (o_snprsp_valid && !o_snprsp.data && i_snprsp_open[HT_W'(o_snprsp.htid)] &&
+     $past(i_txdat_valid && dat_have && dat_snoop) && ($past(i_txdat.id) == DBID_W'(o_snprsp.htid))) |->
+    $past(dat_err_kind == ERR_BAD_ID));
   snpdat_after_no_data_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_txdat_valid && dat_have && dat_snoop && $past(rsp_take && (i_txrsp.kind == CRSP_SNP_RESP) && !i_txrsp.data) &&
-     (i_txdat.id == $past(i_txrsp.id))) |-> (dat_err_kind == ERR_BAD_ID));
+    (i_txdat_valid && dat_have && dat_snoop && o_snprsp_valid && !o_snprsp.data &&
+     i_snprsp_open[HT_W'(o_snprsp.htid)] && (i_txdat.id == DBID_W'(o_snprsp.htid))) |-> (dat_err_kind == ERR_BAD_ID));
+
+  // Only a response that the snoop unit takes closes snoop data, so a NO_WAITER one changes nothing
+  close_taken_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_close |=> (o_snprsp_valid && !o_snprsp.data && i_snprsp_open[HT_W'(o_snprsp.htid)]));
   err_port_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_err.kind != ERR_NONE) |-> (o_err.port == cpu_port(
     PORT_IDX

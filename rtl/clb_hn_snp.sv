@@ -33,6 +33,7 @@ module clb_hn_snp
   output logic       [NUM_HT-1:0]          o_data,
   output logic       [NUM_HT-1:0]          o_dirty,
   output logic       [NUM_CPU-1:0][NUM_HT-1:0] o_snpdat_open,
+  output logic       [NUM_CPU-1:0][NUM_HT-1:0] o_snprsp_open,
 
   output hn_err_t                          o_err,
   output logic       [SNP_CNT_W-1:0]       o_sent_count
@@ -192,11 +193,12 @@ module clb_hn_snp
   assign o_data  = done_data_r;
   assign o_dirty = done_dirty_r;
 
-  // Expect snoop data while the snoop is out or its data is announced
+  // Expect snoop data while the snoop is out or its data is announced, and a response while it is out
   always_comb begin
     for (int c = 0; c < NUM_CPU; c++) begin
       for (int t = 0; t < NUM_HT; t++) begin
         o_snpdat_open[c][t] = pend_r[t][c] || want_r[t][c];
+        o_snprsp_open[c][t] = pend_r[t][c];
       end
     end
   end

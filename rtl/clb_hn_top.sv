@@ -226,6 +226,7 @@ module clb_hn_top
   logic       [NUM_CPU-1:0]             snprsp_valid;
   hn_snprsp_t [NUM_CPU-1:0]             snprsp;
   logic       [NUM_CPU-1:0][NUM_HT-1:0] snpdat_open;
+  logic       [NUM_CPU-1:0][NUM_HT-1:0] snprsp_open;
   logic       [NUM_HT-1:0]              snp_done;
   logic       [NUM_HT-1:0]              snp_data;
   logic       [NUM_HT-1:0]              snp_dirty;
@@ -355,6 +356,7 @@ module clb_hn_top
       .o_wdat_be         (buf_in_be[P]),
       .i_wdat_open       (wdat_open[P]),
       .i_snpdat_open     (snpdat_open[c]),
+      .i_snprsp_open     (snprsp_open[c]),
       .o_ack_valid       (ack_valid[P]),
       .o_ack_htid        (ack_htid[P]),
       .o_snprsp_valid    (snprsp_valid[c]),
@@ -544,6 +546,7 @@ module clb_hn_top
     .o_data         (snp_data),
     .o_dirty        (snp_dirty),
     .o_snpdat_open  (snpdat_open),
+    .o_snprsp_open  (snprsp_open),
     .o_err          (err[NUM_PORT+1]),
     .o_sent_count   (snp_sent_count)
   );
