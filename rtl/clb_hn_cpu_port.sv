@@ -237,19 +237,21 @@ module clb_hn_cpu_port
     .DATA_W(DATA_W),
     .NUM_HT(NUM_HT)
   ) u_beat (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_valid   (i_txdat_valid && dat_have),
-    .i_id      (i_txdat.id),
-    .i_beat    (i_txdat.beat),
-    .i_last    (i_txdat.last),
-    .i_cancel  (!dat_snoop && i_txdat.cancel),
-    .i_open    (dat_open),
-    .i_live    (i_wdat_open | i_snpdat_open),
-    .i_shut    (dat_shut),
-    .o_accept  (dat_accept),
-    .o_htid    (dat_htid),
-    .o_err_kind(dat_err_kind)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (i_txdat_valid && dat_have),
+    .i_id        (i_txdat.id),
+    .i_beat      (i_txdat.beat),
+    .i_last      (i_txdat.last),
+    .i_cancel    (!dat_snoop && i_txdat.cancel),
+    .i_open      (dat_open),
+    .i_live      (i_wdat_open | i_snpdat_open),
+    .i_shut      (dat_shut),
+    .i_close     (rsp_close),
+    .i_close_htid(rsp_htid),
+    .o_accept    (dat_accept),
+    .o_htid      (dat_htid),
+    .o_err_kind  (dat_err_kind)
   );
 
   always_comb begin
@@ -499,6 +501,11 @@ module clb_hn_cpu_port
     o_wdat_valid |-> !(o_wdat.own && o_wdat.dirty) && !(o_wdat.snoop && o_wdat.cancel));
   one_event_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ack_valid && o_snprsp_valid));
+
+  // Snoops never target the requester, so a tracker waits for one kind of data from a port, which
+  // lets the data check end a line on either open bit
+  one_data_kind_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wdat_open & i_snpdat_open) == '0);
 
   // Snoop data sampled with the SnpResp without data that the snoop unit takes at the next edge, or
   // sampled at that edge, is BAD_ID; the snoop unit closes the snoop for later flits

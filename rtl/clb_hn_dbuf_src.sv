@@ -69,6 +69,7 @@ module clb_hn_dbuf_src
   logic                   move_with_beat;
   logic                   move_staging;
   logic                   stg_fresh;
+  logic                   stg_cut;
   logic                   carry_err;
   logic                   pend_skip;
   logic                   pend_leave;
@@ -87,11 +88,15 @@ module clb_hn_dbuf_src
   assign in_fire    = i_in_valid && o_in_ready;
   assign switch_line = stg_valid_r && (i_in.htid != stg_htid_r);
 
-  // Hand the staging to the pending write: a whole line, or a partial one when another line's beat
-  // arrives first
-  assign move_staging   = !pend_valid_r && (stg_complete_r || (in_fire && switch_line));
+  // Hand the staging to the pending write: a whole line, or a partial memory line when another
+  // line's beat arrives first
+  assign move_staging   = !pend_valid_r && (stg_complete_r || (INTERLEAVE && in_fire && switch_line));
   assign move_with_beat = !pend_valid_r && !stg_complete_r && in_fire && !switch_line && i_in.last;
-  assign stg_fresh      = move_staging || !stg_valid_r;
+
+  // Drop a partial port line when a beat 0 arrives, because the port took that beat only after its
+  // tracker stopped waiting for the rest of the line
+  assign stg_cut   = !INTERLEAVE && stg_valid_r && !stg_complete_r && (i_in.beat == '0);
+  assign stg_fresh = move_staging || !stg_valid_r || stg_cut;
 
   // Place the beat in the line; a cancelled beat enables no byte
   always_comb begin
@@ -255,7 +260,9 @@ module clb_hn_dbuf_src
   in_htid_range_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_in_valid |-> (32'(i_in.htid) < NUM_HT));
   in_order_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_fire && !INTERLEAVE && !stg_complete_r |-> !switch_line);
+    in_fire && !INTERLEAVE && !stg_complete_r && switch_line |-> (i_in.beat == '0));
+  port_line_whole_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid |-> (INTERLEAVE || o_req_final));
   complete_pending_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_complete |-> o_req_valid);
   leave_frees_a : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,6 +27,10 @@ module clb_hn_io_beat
   // The flit's tracker has stopped waiting, though i_open does not show it yet
   input  logic                  i_shut,
 
+  // A tracker stops waiting this cycle, though i_live does not show it yet
+  input  logic                  i_close,
+  input  logic [HT_W-1:0]       i_close_htid,
+
   output logic                  o_accept,
   output logic [HT_IDX_W-1:0]   o_htid,
   output hn_err_kind_e          o_err_kind
@@ -42,6 +46,7 @@ module clb_hn_io_beat
   logic                  final_beat;
   logic                  id_ok;
   logic                  line_done;
+  logic                  line_live;
   logic                  in_order;
   logic                  last_ok;
 
@@ -52,8 +57,12 @@ module clb_hn_io_beat
   assign line_done = seen_r[htid];
   assign id_ok     = (32'(i_id) < NUM_HT) && i_open[htid] && !line_done && !i_shut;
 
+  // End the line under way once its tracker stops waiting for it, so that a beat 0 is taken in the
+  // same cycle
+  assign line_live = line_open_r && i_live[line_htid_r] && !(i_close && (i_close_htid == line_htid_r));
+
   // Check the beat continues the open line or starts a new one
-  assign in_order = line_open_r ? ((i_beat == next_beat_r) && (htid == line_htid_r)) : (i_beat == '0);
+  assign in_order = line_live ? ((i_beat == next_beat_r) && (htid == line_htid_r)) : (i_beat == '0);
 
   // A cancelled line may end early, a normal line ends on its final beat only
   assign last_ok = i_cancel ? (i_last || !final_beat) : (i_last == final_beat);
@@ -82,6 +91,9 @@ module clb_hn_io_beat
     end else if (o_accept) begin
       line_open_r <= !i_last;
       next_beat_r <= i_last ? '0 : i_beat + 1'b1;
+    end else if (!line_live) begin
+      line_open_r <= 1'b0;
+      next_beat_r <= '0;
     end
   end
 
@@ -124,10 +136,25 @@ module clb_hn_io_beat
   open_line_waits_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_accept && !i_last) |=> line_open_r);
 
-  // A refused flit leaves the line under way as it was
+  // A refused flit leaves the line under way as it was, unless its tracker stops waiting for it
   refused_keeps_line_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_accept |=> ($stable(line_open_r) && $stable(next_beat_r) && (!line_open_r || $stable(line_htid_r))));
+    (!o_accept && line_live) |=> ($stable(line_open_r) && $stable(next_beat_r) && $stable(line_htid_r)));
+  line_ends_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_accept && !line_live) |=> !line_open_r);
+
+  // A cut line takes no more beats, and a new line may start in the same cycle
+  cut_takes_beat_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && line_open_r && !line_live && id_ok && (i_beat == '0) && last_ok) |-> o_accept);
+  cut_refuses_rest_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && line_open_r && !line_live && (i_beat != '0)) |-> !o_accept);
+
+  // A flit of the line's own tracker refused as closed comes with the end of the line
+  shut_ends_line_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_valid && i_shut && line_open_r && (htid == line_htid_r)) |-> !line_live);
 `endif
 
 endmodule

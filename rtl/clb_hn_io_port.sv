@@ -188,19 +188,21 @@ module clb_hn_io_port
     .DATA_W(DATA_W),
     .NUM_HT(NUM_HT)
   ) u_beat (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_valid   (i_txdat_valid && dat_have),
-    .i_id      (i_txdat.dbid),
-    .i_beat    (i_txdat.beat),
-    .i_last    (i_txdat.last),
-    .i_cancel  (1'b0),
-    .i_open    (i_wdat_open),
-    .i_live    (i_wdat_open),
-    .i_shut    (1'b0),
-    .o_accept  (dat_accept),
-    .o_htid    (dat_htid),
-    .o_err_kind(dat_err_kind)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (i_txdat_valid && dat_have),
+    .i_id        (i_txdat.dbid),
+    .i_beat      (i_txdat.beat),
+    .i_last      (i_txdat.last),
+    .i_cancel    (1'b0),
+    .i_open      (i_wdat_open),
+    .i_live      (i_wdat_open),
+    .i_shut      (1'b0),
+    .i_close     (1'b0),
+    .i_close_htid('0),
+    .o_accept    (dat_accept),
+    .o_htid      (dat_htid),
+    .o_err_kind  (dat_err_kind)
   );
 
   always_comb begin
