@@ -482,6 +482,471 @@
     finish_test();
   endtask
 
+  // Flits a test drives on a cache port in place of the cache, each named by the edge that samples it
+  typedef struct {
+    longint at;
+    bit     on_dat;
+    crsp_t  rsp;
+    cdat_t  dat;
+    beat_t  data;
+    bit     seen;
+  } made_flit_t;
+
+  function automatic made_flit_t made_rsp(input longint at, input int id, input bit data, input bit seen);
+    made_flit_t m;
+    m = '{default: '0};
+    m.at = at;
+    m.rsp = '{kind: CRSP_SNP_RESP, id: DBID_W'(id), state: CS_I, data: data};
+    m.seen = seen;
+    return m;
+  endfunction
+
+  function automatic made_flit_t made_dat(input longint at, input int id, input int beat, input line_t l,
+                                          input bit seen);
+    made_flit_t m;
+    m = '{default: '0};
+    m.at = at;
+    m.on_dat = 1;
+    m.dat = '{kind: CDAT_SNOOP, id: DBID_W'(id), beat: BEAT_NUM_W'(beat), last: beat == BEATS - 1, dirty: 1'b1,
+              cancel: 1'b0};
+    m.data = beat_of(l, beat, DATA_W);
+    m.seen = seen;
+    return m;
+  endfunction
+
+  // Drive each flit at the falling edge before its edge, over what the cache presents, and tell the model of
+  // the seen ones at the falling edge after it, where the partner step tells it of the cache's own flits
+  task automatic send_made_flits(input int c, input made_flit_t flits[$]);
+    longint first;
+    longint last;
+    first = flits[0].at;
+    last = first;
+    foreach (flits[i]) begin
+      if (flits[i].at < first) first = flits[i].at;
+      if (flits[i].at > last) last = flits[i].at;
+    end
+    if (cycle > first) begin
+      tb_error($sformatf("testbench: made flits for edge %0d asked for at %0d", first, cycle));
+      return;
+    end
+    while (cycle < first) @(negedge clk);
+    for (longint e = first; e <= last + 1; e++) begin
+      foreach (flits[i]) begin
+        if (flits[i].at != e - 1 || !flits[i].seen) continue;
+        if (flits[i].on_dat)
+          model.cpu_data(c, flits[i].dat, line_t'(flits[i].data), lmask_t'(be_of(ALL_BYTES, flits[i].dat.beat, DATA_W)));
+        else model.cpu_rsp_in(c, flits[i].rsp);
+      end
+      foreach (flits[i]) begin
+        if (flits[i].at != e) continue;
+        if (flits[i].on_dat) begin
+          if (caches[c].o_dat_v) tb_error($sformatf("testbench: cache %0d presents its own data flit at edge %0d", c, e));
+          if (caches[c].cr_dat.held == 0) tb_error($sformatf("testbench: cache %0d holds no TXDAT credit at edge %0d", c, e));
+          else caches[c].cr_dat.take();
+          cpu_txdat_valid[c] = 1'b1;
+          cpu_txdat[c] = flits[i].dat;
+          cpu_txdat_data[c] = DATA_W'(flits[i].data);
+          cpu_txdat_be[c] = '1;
+        end else begin
+          if (caches[c].o_rsp_v) tb_error($sformatf("testbench: cache %0d presents its own response at edge %0d", c, e));
+          if (caches[c].cr_rsp.held == 0) tb_error($sformatf("testbench: cache %0d holds no TXRSP credit at edge %0d", c, e));
+          else caches[c].cr_rsp.take();
+          cpu_txrsp_valid[c] = 1'b1;
+          cpu_txrsp[c] = flits[i].rsp;
+        end
+      end
+      if (e <= last) @(negedge clk);
+    end
+  endtask
+
+  // Take a snoop of a line out of a cache's queue once it arrives, so that the test answers it
+  task automatic take_held_snoop(input int c, input laddr_t l, output csnp_t f, output bit found);
+    longint start;
+    start = cycle;
+    found = 0;
+    while (!found && cycle - start < 2000) begin
+      @(negedge clk);
+      foreach (caches[c].snp_q[i])
+        if (caches[c].snp_q[i].f.line == l) begin
+          f = caches[c].snp_q[i].f;
+          caches[c].snp_q.delete(i);
+          found = 1;
+          break;
+        end
+    end
+    if (!found) tb_error($sformatf("no snoop of line 0x%09h reached cache %0d in 2000 cycles", l, c));
+  endtask
+
+  // Hold a cache's snoop answers, or give back the timing they had
+  localparam int ANSWER_HOLD = 1000000;
+
+  function automatic void hold_answers(input int c, ref int saved[2]);
+    saved = '{caches[c].answer_min, caches[c].answer_max};
+    caches[c].answer_min = ANSWER_HOLD;
+    caches[c].answer_max = ANSWER_HOLD;
+  endfunction
+
+  function automatic void release_answers(input int c, input int saved[2]);
+    caches[c].answer_min = saved[0];
+    caches[c].answer_max = saved[1];
+  endfunction
+
+  // Edges of the snoop flits that one tracker's flit log holds
+  function automatic string logged_edges(input int id);
+    string s;
+    s = "SnpResp";
+    foreach (log_rsp[i])
+      if (log_rsp[i].f.kind == CRSP_SNP_RESP && int'(log_rsp[i].f.id) == id)
+        s = {s, $sformatf(" %0d (data %0d)", log_rsp[i].cycle, log_rsp[i].f.data)};
+    s = {s, ", snoop data"};
+    foreach (log_dat[i])
+      if (log_dat[i].f.kind == CDAT_SNOOP && int'(log_dat[i].f.id) == id)
+        s = {s, $sformatf(" %0d (beat %0d)", log_dat[i].cycle, log_dat[i].f.beat)};
+    return s;
+  endfunction
+
+  // Check that the flit log holds exactly the made flits of one tracker, at their edges
+  task automatic expect_logged(input int n, input int id, input made_flit_t flits[$]);
+    int rsp_count;
+    int dat_count;
+    int want_rsp;
+    int want_dat;
+    rsp_count = 0;
+    dat_count = 0;
+    want_rsp = 0;
+    want_dat = 0;
+    foreach (log_rsp[i]) if (log_rsp[i].f.kind == CRSP_SNP_RESP && int'(log_rsp[i].f.id) == id) rsp_count++;
+    foreach (log_dat[i]) if (log_dat[i].f.kind == CDAT_SNOOP && int'(log_dat[i].f.id) == id) dat_count++;
+    foreach (flits[f]) begin
+      bit hit;
+      hit = 0;
+      if (flits[f].on_dat) begin
+        want_dat++;
+        foreach (log_dat[i]) if (log_dat[i].cycle == flits[f].at && log_dat[i].f == flits[f].dat) hit = 1;
+      end else begin
+        want_rsp++;
+        foreach (log_rsp[i]) if (log_rsp[i].cycle == flits[f].at && log_rsp[i].f == flits[f].rsp) hit = 1;
+      end
+      if (!hit) tb_error($sformatf("testbench: case %0d: a made %s flit was not sampled at edge %0d", n,
+                                   flits[f].on_dat ? "TXDAT" : "TXRSP", flits[f].at));
+    end
+    if (rsp_count != want_rsp || dat_count != want_dat)
+      tb_error($sformatf("testbench: case %0d: %0d SnpResp and %0d snoop data flits for tracker %0d, made %0d and %0d",
+                         n, rsp_count, dat_count, id, want_rsp, want_dat));
+  endtask
+
+  // Wait for a cache read and check the state and line it got
+  task automatic expect_read(input int n, input clb_hn_creq q, input cache_state_e s, input line_t l,
+                             input string what);
+    longint start;
+    start = cycle;
+    while (!q.done && cycle - start < 3000) @(negedge clk);
+    if (!q.done) begin
+      tb_error($sformatf("case %0d: %s not done after 3000 cycles (%0d data beats in)", n, what, q.rbeats));
+      return;
+    end
+    if (q.rerr) tb_error($sformatf("case %0d: %s returned err", n, what));
+    if (q.granted != s)
+      tb_error($sformatf("case %0d: %s granted %s, expected %s", n, what, state_name(q.granted), state_name(s)));
+    if (q.rbuf != l) tb_error($sformatf("case %0d: %s returned %s", n, what, model.first_diff(q.rbuf, l, '1)));
+    else $display("[%0d] case %0d: %s done at %0d with %s and the expected line", cycle, n, what, q.done_cycle,
+                  state_name(q.granted));
+  endtask
+
+  // Wait until cache 0 holds every TXDAT and TXRSP credit again
+  task automatic expect_credits_back(input int n);
+    longint start;
+    start = cycle;
+    while ((caches[0].cr_dat.held != CPU_TXDAT_CREDITS || caches[0].cr_rsp.held != CPU_TXRSP_CREDITS) &&
+           cycle - start < 100)
+      @(negedge clk);
+    if (caches[0].cr_dat.held != CPU_TXDAT_CREDITS || caches[0].cr_rsp.held != CPU_TXRSP_CREDITS)
+      tb_error($sformatf("case %0d: cache 0 holds %0d of %0d TXDAT and %0d of %0d TXRSP credits", n,
+                         caches[0].cr_dat.held, CPU_TXDAT_CREDITS, caches[0].cr_rsp.held, CPU_TXRSP_CREDITS));
+  endtask
+
+  // No record and no sticky bit since the record was last cleared
+  task automatic expect_no_record(input int n, input string what);
+    bit [31:0] v;
+    repeat (20) @(negedge clk);
+    apb_read(REG_ERR_INFO, v);
+    if (v[0])
+      tb_error($sformatf("case %0d: ERR_INFO 0x%08h after %s (kind %0d, port %0d, chan %0d, id %0d)", n, v, what,
+                         v[7:4], v[10:8], v[14:12], v[23:16]));
+    apb_read(REG_STATUS, v);
+    if ((v & STATUS_ERR_BITS) != 0) tb_error($sformatf("case %0d: STATUS 0x%08h after %s", n, v, what));
+  endtask
+
+  function automatic string snprsp_place(input int offset);
+    if (offset == 0) return "in the edge of data beat 0";
+    return $sformatf("%0d edge%s after data beat 0%s", offset, (offset == 1) ? "" : "s",
+                     (offset == BEATS - 1) ? ", in the edge of the last beat" : "");
+  endfunction
+
+  // One case of a second SnpResp without data. Cache 0 holds X dirty, cache 1 reads it unique, and cache 0
+  // answers with data, then sends the line one edge later with a second SnpResp, which announces no
+  // data, a given number of edges after the first beat. The model is not told of the second response.
+  task automatic second_snprsp_case(input int n, input int offset, input laddr_t x, output bit failed);
+    clb_hn_creq q;
+    csnp_t snp;
+    made_flit_t flits[$];
+    line_t held;
+    longint first;
+    int first_errors;
+    int saved[2];
+    int clean_pct;
+    bit found;
+    first_errors = errors;
+    $display("[%0d] case %0d: second SnpResp without data %s", cycle, n, snprsp_place(offset));
+
+    // Make X dirty in cache 0
+    clean_pct = caches[0].clean_data_pct;
+    caches[0].clean_data_pct = 0;
+    make_dirty(0, x);
+    held = caches[0].data[x];
+
+    // Read X unique from cache 1 and take the snoop from cache 0
+    hold_answers(0, saved);
+    q = caches[1].issue(CREQ_READ_UNIQUE, x);
+    take_held_snoop(0, x, snp, found);
+    release_answers(0, saved);
+    caches[0].clean_data_pct = clean_pct;
+    if (!found) begin
+      failed = 1;
+      return;
+    end
+    if (snp.op != SNP_UNIQUE) tb_error($sformatf("case %0d: %s of X, expected SnpUnique", n, snp_name(snp.op)));
+
+    // Answer with data, then send the line beside a second SnpResp without data
+    first = cycle + 1;
+    flits.push_back(made_rsp(first, snp.txn_id, 1, 1));
+    for (int b = 0; b < BEATS; b++) flits.push_back(made_dat(first + 1 + b, snp.txn_id, b, held, 1));
+    flits.push_back(made_rsp(first + 1 + offset, snp.txn_id, 0, 0));
+    caches[0].st[x] = CS_I;
+    start_flit_log(0);
+    send_made_flits(0, flits);
+    repeat (2) @(negedge clk);
+    flit_log_on = 0;
+    $display("[%0d] case %0d: SnpUnique tracker %0d, %s", cycle, n, snp.txn_id, logged_edges(snp.txn_id));
+    expect_logged(n, snp.txn_id, flits);
+
+    // Check that cache 1 gets the dirty line and that only the second response is recorded
+    expect_read(n, q, CS_UD, held, "cache 1's ReadUnique of X");
+    expect_credits_back(n);
+    expect_record(err_info_word(ERR_NO_WAITER, 1, 0, CH_TXRSP, 8'(snp.txn_id)), 1, 0,
+                  $sformatf("case %0d: second SnpResp", n));
+
+    failed = errors != first_errors;
+    $display("[%0d] case %0d: %s", cycle, n, failed ? $sformatf("FAIL (%0d errors)", errors - first_errors) : "pass");
+  endtask
+
+  // A second SnpResp without data beside the first data beat, one edge later, and beside the last beat.
+  // Each case starts from reset, so that a transaction left open does not hold up the next.
+  task automatic test_err_second_snprsp();
+    int offsets[$];
+    bit failed[$];
+    string summary;
+    offsets = '{0, 1};
+    if (BEATS - 1 != 1) offsets.push_back(BEATS - 1);
+    wait_ready();
+    foreach (offsets[k]) begin
+      bit f;
+      if (k != 0) begin
+        system_reset();
+        release_reset();
+        wait_ready();
+      end
+      second_snprsp_case(k + 1, offsets[k], dline(k), f);
+      failed.push_back(f);
+    end
+
+    // Reset once more after a failed case, so that the closing checks see a system that can drain
+    if (failed[$]) begin
+      system_reset();
+      release_reset();
+      wait_ready();
+    end
+    summary = "";
+    foreach (offsets[k]) summary = {summary, $sformatf("\n  %s: %s", snprsp_place(offsets[k]), failed[k] ? "FAIL" : "pass")};
+    $display("[%0d] cases:%s", cycle, summary);
+    finish_test();
+  endtask
+
+  // One case of snoop data cut short by its SnpResp without data. Caches 0 and 1 share A, cache 1 reads it
+  // unique, and cache 0 sends beat 0 of snoop data alone, then the rest of the line from the edge of its
+  // SnpResp without data. The line carries the inverse of A, and the model sees only the response. The
+  // next line on cache 0's TXDAT is then one of these:
+  //   0: a WriteBack of B after the read,
+  //   1: snoop data for a later snoop of B after the read,
+  //   2: snoop data for a snoop of B held beside A's, sent once the home has recorded the cut beat and
+  //      read A from memory.
+  task automatic cut_line_case(input int n, input int later, input laddr_t a, input laddr_t b, output bit failed);
+    clb_hn_creq qa;
+    clb_hn_creq qb;
+    clb_hn_creq w;
+    csnp_t sa;
+    csnp_t sb;
+    made_flit_t flits[$];
+    line_t shared;
+    line_t held;
+    bit [31:0] v;
+    longint cut;
+    longint start;
+    longint writes;
+    int first_errors;
+    int saved[2];
+    int clean_pct;
+    int wb[$];
+    bit found;
+    bit read_a;
+    first_errors = errors;
+    $display("[%0d] case %0d: snoop data cut short, then %s", cycle, n,
+             (later == 0) ? "a WriteBack after the read" :
+             (later == 1) ? "snoop data of a later snoop after the read" :
+                            "snoop data of a snoop held beside, once the cut beat is recorded");
+
+    // Share A between caches 0 and 1, and make B dirty in cache 0 for a snoop
+    clean_pct = caches[0].clean_data_pct;
+    caches[0].clean_data_pct = 0;
+    cache_op(0, CREQ_READ_SHARED, a);
+    cache_op(1, CREQ_READ_SHARED, a);
+    expect_state(0, a, CS_SC, $sformatf("case %0d: A in cache 0", n));
+    expect_state(1, a, CS_SC, $sformatf("case %0d: A in cache 1", n));
+    shared = model.image(a);
+    if (later != 0) begin
+      make_dirty(0, b);
+      held = caches[0].data[b];
+    end
+
+    // Read A unique from cache 1, and B beside it in the last case, and take the snoops from cache 0
+    hold_answers(0, saved);
+    qa = caches[1].issue(CREQ_READ_UNIQUE, a);
+    take_held_snoop(0, a, sa, found);
+    if (found && later == 2) begin
+      qb = caches[1].issue(CREQ_READ_UNIQUE, b);
+      take_held_snoop(0, b, sb, found);
+    end
+    release_answers(0, saved);
+    caches[0].clean_data_pct = clean_pct;
+    if (!found) begin
+      failed = 1;
+      return;
+    end
+
+    // Send beat 0 alone, then the rest of the line beside and after the SnpResp without data
+    cut = cycle + 2;
+    for (int k = 0; k < BEATS; k++) flits.push_back(made_dat(cut - 1 + k, sa.txn_id, k, ~shared, 0));
+    flits.push_back(made_rsp(cut, sa.txn_id, 0, 1));
+    caches[0].st[a] = CS_I;
+    start_flit_log(0);
+    send_made_flits(0, flits);
+    repeat (2) @(negedge clk);
+    $display("[%0d] case %0d: SnpUnique of A tracker %0d, %s", cycle, n, sa.txn_id, logged_edges(sa.txn_id));
+    expect_logged(n, sa.txn_id, flits);
+
+    // Send B's line once the record holds the cut beat and the home has asked memory for A
+    if (later == 2) begin
+      start = cycle;
+      read_a = 0;
+      v = '0;
+      while (!(read_a && v[0]) && cycle - start < 1000) begin
+        foreach (slave.reads[i]) if (slave.reads[i].line == a) read_a = 1;
+        if (!v[0]) apb_read(REG_ERR_INFO, v);
+        else @(negedge clk);
+      end
+      if (!read_a) tb_error($sformatf("case %0d: no memory read of A in 1000 cycles after its SnpResp without data", n));
+      if (!v[0]) tb_error($sformatf("case %0d: no error recorded in 1000 cycles after the cut beat", n));
+      if (!(read_a && v[0])) begin
+        flit_log_on = 0;
+        failed = 1;
+        $display("[%0d] case %0d: FAIL (%0d errors)", cycle, n, errors - first_errors);
+        return;
+      end
+      flits.delete();
+      flits.push_back(made_rsp(cycle + 1, sb.txn_id, 1, 1));
+      for (int k = 0; k < BEATS; k++) flits.push_back(made_dat(cycle + 1 + k, sb.txn_id, k, held, 1));
+      $display("[%0d] case %0d: ERR_INFO 0x%08h and A's memory read seen; B's first beat goes %0d edges after the cut beat",
+               cycle, n, v, flits[0].at - cut);
+      caches[0].st[b] = CS_I;
+      send_made_flits(0, flits);
+      repeat (2) @(negedge clk);
+      $display("[%0d] case %0d: SnpUnique of B tracker %0d, %s", cycle, n, sb.txn_id, logged_edges(sb.txn_id));
+      expect_logged(n, sb.txn_id, flits);
+    end
+    flit_log_on = 0;
+
+    // Check cache 1's reads and the record of the cut beat
+    expect_read(n, qa, CS_UC, shared, "cache 1's ReadUnique of A");
+    if (later == 2) expect_read(n, qb, CS_UD, held, "cache 1's ReadUnique of B");
+    expect_credits_back(n);
+    expect_record(err_info_word(ERR_BAD_ID, 1, 0, CH_TXDAT, 8'(sa.txn_id)), 1, 0,
+                  $sformatf("case %0d: snoop data beside its SnpResp without data", n));
+    if (mem.peek(a) != shared) tb_error($sformatf("case %0d: memory line A was written", n));
+
+    // Send the next line on cache 0's TXDAT
+    if (later == 0) begin
+      make_dirty(0, b);
+      held = caches[0].data[b];
+      writes = slave.aw_count;
+      start_flit_log(0);
+      w = caches[0].issue(CREQ_WRITE_BACK, b);
+      start = cycle;
+      while (!(w.done && slave.aw_count != writes && slave.idle()) && cycle - start < 2000) @(negedge clk);
+      flit_log_on = 0;
+      foreach (log_dat[i]) if (log_dat[i].f.kind == CDAT_WRITE) wb.push_back(i);
+      if (wb.size() != 0)
+        $display("[%0d] case %0d: WriteBack of B, dbid %0d (%s the cut line's tracker), data sampled from %0d to %0d",
+                 cycle, n, w.dbid, (w.dbid == int'(sa.txn_id)) ? "the same as" : "not", log_dat[wb[0]].cycle,
+                 log_dat[wb[$]].cycle);
+      if (wb.size() != BEATS || log_dat.size() != BEATS)
+        tb_error($sformatf("testbench: case %0d: %0d flits on cache 0 TXDAT for the WriteBack, %0d of them write data",
+                           n, log_dat.size(), wb.size()));
+      if (!w.done) tb_error($sformatf("case %0d: no Comp for the WriteBack of B after 2000 cycles", n));
+      if (slave.aw_count - writes != 1 || !slave.idle())
+        tb_error($sformatf("case %0d: %0d memory writes made and %0s for the WriteBack of B", n,
+                           slave.aw_count - writes, slave.idle() ? "all answered" : "some still open"));
+      else if (mem.peek(b) != held)
+        tb_error($sformatf("case %0d: memory line B after the WriteBack: %s", n, model.first_diff(mem.peek(b), held, '1)));
+      else $display("[%0d] case %0d: the WriteBack's line of B reached memory", cycle, n);
+    end else if (later == 1) begin
+      start_flit_log(0);
+      qb = caches[1].issue(CREQ_READ_UNIQUE, b);
+      expect_read(n, qb, CS_UD, held, "cache 1's ReadUnique of B");
+      flit_log_on = 0;
+      foreach (log_snp[i])
+        if (log_snp[i].f.line == b)
+          $display("[%0d] case %0d: SnpUnique of B tracker %0d, %s", cycle, n, log_snp[i].f.txn_id,
+                   logged_edges(log_snp[i].f.txn_id));
+    end
+    expect_no_record(n, "the next line");
+
+    failed = errors != first_errors;
+    $display("[%0d] case %0d: %s", cycle, n, failed ? $sformatf("FAIL (%0d errors)", errors - first_errors) : "pass");
+  endtask
+
+  // Snoop data cut short by its SnpResp without data, followed by a WriteBack, by a later snoop's data,
+  // and by the data of a snoop held beside. Each case starts from reset.
+  task automatic test_err_cut_snpdat_line();
+    bit failed[3];
+    wait_ready();
+    for (int k = 0; k < 3; k++) begin
+      if (k != 0) begin
+        system_reset();
+        release_reset();
+        wait_ready();
+      end
+      cut_line_case(k + 1, k, dline(2 * k), dline(2 * k + 1), failed[k]);
+    end
+    if (failed[2]) begin
+      system_reset();
+      release_reset();
+      wait_ready();
+    end
+    $display("[%0d] cases: WriteBack after %s, later snoop data after %s, snoop data held beside %s", cycle,
+             failed[0] ? "FAIL" : "pass", failed[1] ? "FAIL" : "pass", failed[2] ? "FAIL" : "pass");
+    finish_test();
+  endtask
+
   task automatic run_rules_test(input string name, output bit found);
     found = 1;
     case (name)
@@ -489,6 +954,8 @@
       "hn_err_second_copy": test_err_second_copy();
       "hn_park_pause_bound": test_park_pause_bound();
       "hn_err_snpdat_no_data": test_err_snpdat_no_data();
+      "hn_err_second_snprsp": test_err_second_snprsp();
+      "hn_err_cut_snpdat_line": test_err_cut_snpdat_line();
       default: found = 0;
     endcase
   endtask
