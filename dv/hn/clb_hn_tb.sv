@@ -433,6 +433,7 @@ module clb_hn_tb
   `include "clb_hn_tests_cex.svh"
   `include "clb_hn_tests_mut.svh"
   `include "clb_hn_tests_rules.svh"
+  `include "clb_hn_tests_drop.svh"
 
   // Watchdog
   always @(posedge clk) begin
@@ -469,6 +470,7 @@ module clb_hn_tb
     if (!found) run_cex_test(test_name, found);
     if (!found) run_mut_test(test_name, found);
     if (!found) run_rules_test(test_name, found);
+    if (!found) run_drop_test(test_name, found);
     if (!found) begin
       $display("TEST %s FAIL (unknown test)", test_name);
       $fatal(1, "unknown test %s", test_name);
