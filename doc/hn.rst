@@ -567,7 +567,8 @@ TXDAT       an ID at or above NUM_HT, write data for a transaction of another   
             or whose response announced no data
 TXDAT       a flit that is not the next beat of the line under way on the          DATA_BEYOND
             channel (beat 0 of any line when none is under way), or whose
-            ``last`` is wrong
+            ``last`` is wrong. A line is no longer under way once its
+            transaction stops waiting for it.
 TXRSP       an ID at or above NUM_HT                                               BAD_ID
 TXRSP       a CompAck whose dbid names no transaction of this port waiting for     NO_WAITER
             one, a SnpResp for a snoop not outstanding to this port
@@ -577,9 +578,13 @@ A line must carry every beat, with ``last`` set on beat BEATS - 1 and on no othe
 line (a WriteBack's data marked cancel) may end early, and the home accepts it when ``last`` is set
 on any beat, which ends the line there. A flit that breaks both TXDAT rules is recorded as BAD_ID.
 
-Snoop data is judged against its snoop's response as the port sampled it. A snoop data flit sampled in
-the same cycle as a SnpResp that announces no data for its snoop, or in any later cycle, is BAD_ID,
-even while the home has not yet acted on that response.
+Snoop data is judged against its snoop's own response as the port sampled it. That response is the
+first SnpResp for the snoop that the port samples while the snoop is outstanding. A later SnpResp for
+the same snoop is NO_WAITER and changes nothing. A snoop data flit sampled in the same cycle as its
+snoop's own response, when that response announces no data, or in any later cycle, is BAD_ID, even
+while the home has not yet acted on that response. Such a response also ends the snoop's line if it
+is under way on the channel. The beats already taken are discarded, and beat 0 of another line is
+accepted from that same cycle.
 
 The error record takes at most one error per source in a cycle, and this is a limit of the design.
 Each port reports one, taking TXREQ first, then TXDAT, then TXRSP. The trackers report one, a memory
