@@ -9,6 +9,8 @@ wr_ackgap prove lnk ackgap
 wr_wdat prove wd
 wr_wdone prove wd2
 wr_chk prove ck
+wr_lane prove trk lane
+wr_lane_cover cover trk lane
 wr_split prove sp
 wr_acktime_failing prove trk failing
 wr_done prove trk done
@@ -41,6 +43,7 @@ lnk: depth 8
 wd: depth 8
 wd2: depth 8
 ck: depth 8
+lane: depth 8
 sp: depth 8
 wr_failtime: depth 14
 wr_dstime: depth 16
@@ -69,6 +72,7 @@ wr_acktime_failing: smtbmc yices
 wr_wdat: smtbmc yices
 wr_wdone: smtbmc yices
 wr_chk: smtbmc yices
+wr_lane: smtbmc yices
 wr_split: smtbmc yices
 wr_failtime: smtbmc yices
 wr_dstime: smtbmc yices
@@ -82,6 +86,7 @@ failing: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_
 failtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAILTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G FAIL_BOUND=10 -G FAIL_REACH=8
 dstime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIR -D CLB_PROOF_WR_DSTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G DSEND_BOUND=12
 reqtime: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_FAIR -D CLB_PROOF_WR_REQTIME -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G REQ_BOUND=24
+lane: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_LANE -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 done: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_DONE -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk
 chk2: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_ACKTIME -D CLB_PROOF_WR_ACK_CHK2 -f rtl/clb.f clb_proof_wr_trk.sv --top clb_proof_wr_trk -G ACK_BOUND=12
 bresp: read_slang -D CLB_PROOF_WR_INV -D CLB_PROOF_WR_BRESP -f rtl/clb.f clb_proof_wr_bt.sv --top clb_proof_wr_bt

@@ -191,7 +191,26 @@ module clb_proof_wr_trk
     end
   end
 
-  // Decode the responses
+  // Judge each response against the shadow of its tracker. A lane 1 response is taken only when
+  // lane 0 takes none for the same tracker.
+  logic [RSP_LANES-1:0][WR_IDX_W-1:0] lane_idx;
+  logic [RSP_LANES-1:0]               lane_fit;
+  logic [RSP_LANES-1:0]               lane_take;
+
+  always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      lane_idx[l] = i_rsp[l].txn_id[WR_IDX_W-1:0];
+      lane_fit[l] = i_rsp_valid[l] && busy_r[lane_idx[l]] &&
+                    (((i_rsp[l].kind == RSP_WRITE_GRANT) && (home_r[lane_idx[l]] == H_REQ))
+                     || ((i_rsp[l].kind == RSP_RETRY) && (home_r[lane_idx[l]] == H_REQ) && allow_r[lane_idx[l]])
+                     || ((i_rsp[l].kind == RSP_COMP) && (home_r[lane_idx[l]] == H_GRANTED)
+                         && delivered_r[lane_idx[l]]));
+    end
+    lane_take[0] = lane_fit[0];
+    lane_take[1] = lane_fit[1] && !(lane_take[0] && (lane_idx[0] == lane_idx[1]));
+  end
+
+  // Decode the responses taken
   logic [RSP_LANES-1:0][NUM_WR-1:0] lane_vec;
   logic [NUM_WR-1:0]                grant_vec;
   logic [NUM_WR-1:0]                retry_vec;
@@ -205,7 +224,7 @@ module clb_proof_wr_trk
     comp_err_now = '0;
     for (int l = 0; l < RSP_LANES; l++) begin
       lane_vec[l] = '0;
-      lane_vec[l][i_rsp[l].txn_id[WR_IDX_W-1:0]] = i_rsp_valid[l];
+      lane_vec[l][lane_idx[l]] = lane_take[l];
       if (i_rsp[l].kind == RSP_WRITE_GRANT) grant_vec = grant_vec | lane_vec[l];
       if (i_rsp[l].kind == RSP_RETRY) retry_vec = retry_vec | lane_vec[l];
       if (i_rsp[l].kind == RSP_COMP) comp_vec = comp_vec | lane_vec[l];
@@ -311,12 +330,10 @@ module clb_proof_wr_trk
         assume (i_rsp[l].cls == CLASS_WRITE);
       end
     end
+`ifndef CLB_PROOF_WR_LANE
     if (i_rsp_valid == 2'b11) assume (i_rsp[0].txn_id != i_rsp[1].txn_id);
-    for (int t = 0; t < NUM_WR; t++) begin
-      if (grant_vec[t]) assume (home_r[t] == H_REQ);
-      if (retry_vec[t]) assume ((home_r[t] == H_REQ) && allow_r[t]);
-      if (comp_vec[t]) assume ((home_r[t] == H_GRANTED) && delivered_r[t]);
-    end
+    assume (lane_fit == i_rsp_valid);
+`endif
   end
 
   // Acknowledge time: a line that has its Comp and whose elders are all done is done within
@@ -523,6 +540,14 @@ module clb_proof_wr_trk
     ack_last_r        <= o_ack;
   end
 
+  // Responses dropped at the last edge
+  logic rsp_dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rsp_dropped_r <= 1'b0;
+    else rsp_dropped_r <= (i_rsp_valid & ~lane_take) != '0;
+  end
+
   // Chain order: a line is done only after every elder in its chain, and a CompAck names it
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -586,6 +611,21 @@ module clb_proof_wr_trk
         if (fail_due[t]) assert (u_dut.fail_req[t]);
       end
       if (u_dut.u_ack.fail_turn_r) assert (u_dut.fail_req != '0);
+`endif
+`ifdef CLB_PROOF_WR_LANE
+      // Exactly the responses that the shadow takes are taken, and every other one is flagged
+      assert (u_dut.grant_vec == grant_vec);
+      assert (u_dut.retry_vec == retry_vec);
+      assert (u_dut.comp_vec == comp_vec);
+      for (int l = 0; l < RSP_LANES; l++) begin
+        assert (o_retry_ok[l] == (lane_take[l] && (i_rsp[l].kind == RSP_RETRY)));
+      end
+      assert (o_unexpected == rsp_dropped_r);
+
+      // A lane 1 response in the right state beside a dropped lane 0 response for its tracker
+      if (i_rsp_valid[0] && !lane_fit[0] && lane_fit[1] && (lane_idx[0] == lane_idx[1])) begin
+        assert ((u_dut.grant_vec | u_dut.retry_vec | u_dut.comp_vec) == (NUM_WR'(1) << lane_idx[1]));
+      end
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       // An offer not taken stays, unchanged, unless a resend takes the place of a new request, and
@@ -707,6 +747,13 @@ module clb_proof_wr_trk
 `ifdef CLB_PROOF_WR_FAILTIME
       cover (u_dut.u_ack.fail_turn_r && ((o_done_vec & fail_due & had_elders_r) != '0));
       cover ((o_done_vec & fail_at_reach) != '0);
+`endif
+`ifdef CLB_PROOF_WR_LANE
+      for (int k = 0; k < 3; k++) begin
+        cover (i_rsp_valid[0] && !lane_fit[0] && lane_take[1] && (lane_idx[0] == lane_idx[1])
+               && (i_rsp[1].kind == ((k == 0) ? RSP_WRITE_GRANT : ((k == 1) ? RSP_RETRY : RSP_COMP))));
+      end
+      cover (lane_take[0] && lane_fit[1] && (lane_idx[0] == lane_idx[1]));
 `endif
 `ifdef CLB_PROOF_WR_FAIL
       cover (o_req_valid && i_req_ready && (failed_r != '0) && !o_req_resend);

@@ -12,7 +12,7 @@ cores=$(nproc)
 jobs=${FORMAL_JOBS:-$(( cores < 4 ? cores : 4 ))}
 tasks=${FORMAL_TASKS:-"order fail tag_rd resp_rd units tag_wr acktime resp_wr reach_order_weak reach_order_strong reach_ack_time reach_resp_rd reach_resp_wr reach_fail reach_tag_wr reach_tag_rd"}
 # Unbounded write-side unit proofs and their witnesses
-[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks wr_order wr_fail wr_acktime wr_acktime_chk wr_acktime_failing wr_bresp wr_btime wr_link wr_ackgap wr_wdat wr_wdone wr_chk wr_split wr_failtime wr_dstime wr_order_cover wr_fail_cover wr_acktime_cover wr_acktime_chk_cover wr_bresp_cover wr_btime_cover wr_link_cover wr_ackgap_cover wr_wdat_cover wr_chk_cover wr_split_cover wr_failtime_cover wr_dstime_cover"
+[ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks wr_order wr_fail wr_acktime wr_acktime_chk wr_acktime_failing wr_bresp wr_btime wr_link wr_ackgap wr_wdat wr_wdone wr_chk wr_split wr_failtime wr_dstime wr_lane wr_order_cover wr_fail_cover wr_acktime_cover wr_acktime_chk_cover wr_bresp_cover wr_btime_cover wr_link_cover wr_ackgap_cover wr_wdat_cover wr_chk_cover wr_split_cover wr_failtime_cover wr_dstime_cover wr_lane_cover"
 # MMU TLB and invalidation proofs and their witnesses
 [ -z "${FORMAL_TASKS:-}" ] && tasks="$tasks mmu_tlb_overlap mmu_tlb_overlap_cover mmu_inv_tlb mmu_inv_tlb_cover mmu_inv_req_rd mmu_inv_req_rd_cover mmu_inv_req_wr mmu_inv_req_wr_cover mmu_inv_wc mmu_inv_wc_cover mmu_inv_wdec mmu_inv_wdec_cover"
 # Unbounded read-side unit proofs and their witnesses

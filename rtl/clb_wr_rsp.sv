@@ -38,7 +38,10 @@ module clb_wr_rsp
   logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_vec;
   logic [RSP_LANES-1:0][WR_IDX_W-1:0] lane_idx;
   logic [RSP_LANES-1:0]               lane_in_range;
-  logic [RSP_LANES-1:0]               lane_first;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   state_grant;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   state_comp;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   state_retry;
+  logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_keep;
   logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_grant;
   logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_comp;
   logic [RSP_LANES-1:0][NUM_WR-1:0]   lane_retry;
@@ -52,26 +55,36 @@ module clb_wr_rsp
   // Check each response against the state of its tracker. The checks are made per tracker,
   // because a Comp taken here is acknowledged in the same cycle.
   always_comb begin
+    for (int l = 0; l < RSP_LANES; l++) begin
+      lane_idx[l]      = i_rsp[l].txn_id[WR_IDX_W-1:0];
+      lane_in_range[l] = i_rsp[l].txn_id[TXN_ID_W-1] &&
+                         (i_rsp[l].txn_id[TXN_IDX_W-1:0] < TXN_IDX_W'(NUM_WR));
+      lane_vec[l]      = NUM_WR'(onehot_decode(i_rsp_valid[l] && lane_in_range[l], onehot_idx_t'(lane_idx[l])));
+
+      state_grant[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_WRITE_GRANT}} &
+                       i_valid & i_outstanding & ~i_granted;
+      state_comp[l]  = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_COMP}} & i_valid & i_granted & i_delivered &
+                       ~i_comp;
+      state_retry[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_RETRY}} &
+                       i_valid & i_outstanding & i_allow_retry & ~i_granted;
+    end
+  end
+
+  // Drop a lane 1 response whose tracker takes its lane 0 response in the same cycle. The mask
+  // is made per tracker to keep index compares and reductions off the take path.
+  assign lane_keep[0] = '1;
+  assign lane_keep[1] = ~(state_grant[0] | state_comp[0] | state_retry[0]);
+
+  // Take the responses that pass, one per tracker at most
+  always_comb begin
     grant_vec = '0;
     comp_vec  = '0;
     retry_vec = '0;
     err_vec   = '0;
     for (int l = 0; l < RSP_LANES; l++) begin
-      lane_idx[l]      = i_rsp[l].txn_id[WR_IDX_W-1:0];
-      lane_in_range[l] = i_rsp[l].txn_id[TXN_ID_W-1] &&
-                         (i_rsp[l].txn_id[TXN_IDX_W-1:0] < TXN_IDX_W'(NUM_WR));
-
-      // Two responses for one tracker in a cycle never come from a legal home
-      lane_first[l] = (l == 0) || !i_rsp_valid[0] || (lane_idx[0] != lane_idx[l]);
-      lane_vec[l]   = NUM_WR'(onehot_decode(i_rsp_valid[l] && lane_in_range[l] && lane_first[l],
-                                            onehot_idx_t'(lane_idx[l])));
-
-      lane_grant[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_WRITE_GRANT}} &
-                      i_valid & i_outstanding & ~i_granted;
-      lane_comp[l]  = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_COMP}} & i_valid & i_granted & i_delivered &
-                      ~i_comp;
-      lane_retry[l] = lane_vec[l] & {NUM_WR{i_rsp[l].kind == RSP_RETRY}} &
-                      i_valid & i_outstanding & i_allow_retry & ~i_granted;
+      lane_grant[l] = state_grant[l] & lane_keep[l];
+      lane_comp[l]  = state_comp[l] & lane_keep[l];
+      lane_retry[l] = state_retry[l] & lane_keep[l];
 
       grant_vec    = grant_vec | lane_grant[l];
       comp_vec     = comp_vec | lane_comp[l];
@@ -111,6 +124,10 @@ module clb_wr_rsp
     ((grant_vec & comp_vec) | (grant_vec & retry_vec) | (comp_vec & retry_vec)) == '0);
   err_with_comp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_vec & ~comp_vec) == '0);
+  lane1_after_taken_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_grant[1] | state_comp[1] | state_retry[1]) & ~(lane_grant[1] | lane_comp[1] | lane_retry[1]) &
+     ~(lane_grant[0] | lane_comp[0] | lane_retry[0])) == '0);
 `endif
 
 endmodule

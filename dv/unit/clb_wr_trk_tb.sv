@@ -212,6 +212,7 @@ module clb_wr_trk_tb;
   int retries;
   int resends;
   int bogus_sent;
+  int beside_sent;
   int holds;
   int last_done_cycle;
   bit bogus_now;
@@ -362,8 +363,11 @@ module clb_wr_trk_tb;
       end
     end
 
-    // Inject a response for a tracker in the wrong state
-    if (!lane_legit[1] && chance(bogus_pct)) begin
+    // Inject a response for a tracker in the wrong state, at times beside a right one for the
+    // same tracker on the other lane
+    if ((lane_legit != '0) && (lane_legit != '1) && chance(bogus_pct) && chance(50)) begin
+      inject_beside();
+    end else if (!lane_legit[1] && chance(bogus_pct)) begin
       inject_bogus();
     end
 
@@ -411,6 +415,38 @@ module clb_wr_trk_tb;
       bogus_now        = 1'b1;
       bogus_sent++;
     end
+  endtask
+
+  // Put a wrong-state response on lane 0 beside the right one on lane 1, or any response on lane 1
+  // beside the right one on lane 0. Only the right one may be taken.
+  task automatic inject_beside();
+    int        lane;
+    int        idx;
+    rsp_kind_e kind;
+    if (lane_legit[1]) begin
+      lane = 0;
+      idx  = lane_item[1].idx;
+      if (lane_item[1].kind == RSP_COMP) begin
+        kind = chance(50) ? RSP_WRITE_GRANT : RSP_RETRY;
+      end else if (!m_out_retry[idx] && chance(50)) begin
+        kind = RSP_RETRY;
+      end else begin
+        kind = RSP_COMP;
+      end
+    end else begin
+      lane = 1;
+      idx  = lane_item[0].idx;
+      kind = rsp_kind_e'(chance(50) ? RSP_COMP : (chance(50) ? RSP_WRITE_GRANT : RSP_RETRY));
+    end
+    rsp_valid[lane]  = 1'b1;
+    rsp[lane].kind   = kind;
+    rsp[lane].cls    = CLASS_WRITE;
+    rsp[lane].txn_id = {1'b1, TXN_IDX_W'(idx)};
+    rsp[lane].dbid   = DBID_W'($urandom());
+    rsp[lane].err    = 1'b0;
+    bogus_now        = 1'b1;
+    bogus_sent++;
+    beside_sent++;
   endtask
 
   // Model the hazard CAM lookup in the allocation cycle
@@ -947,6 +983,7 @@ module clb_wr_trk_tb;
     retries         = 0;
     resends         = 0;
     bogus_sent      = 0;
+    beside_sent     = 0;
     holds           = 0;
     credit_cnt      = 0;
     last_retry_due  = 0;
@@ -1035,8 +1072,8 @@ module clb_wr_trk_tb;
     foreach (done_seen[s]) begin
       if (!done_seen[s]) fail_check($sformatf("write %0d never done", s));
     end
-    $display("[%0d] totals: %0d writes, %0d done, %0d CompAcks, %0d failing, %0d retries, %0d resends, %0d holds, %0d bad responses",
-             cycle, allocs, dones, acks, fails, retries, resends, holds, bogus_sent);
+    $display("[%0d] totals: %0d writes, %0d done, %0d CompAcks, %0d failing, %0d retries, %0d resends, %0d holds, %0d bad responses (%0d beside a right one)",
+             cycle, allocs, dones, acks, fails, retries, resends, holds, bogus_sent, beside_sent);
     if ((errors == 0) && (dones == allocs)) begin
       $display("PASS clb_wr_trk_tb NUM_WR=%0d", NUM_WR);
       $finish;
