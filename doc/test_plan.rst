@@ -323,6 +323,12 @@ Other features
        or re-send, and a Comp sampled no later than the edge at which the home samples the write's
        last data flit, each followed by the home's real answer
      - ``link_early_response``, ``link_early_comp``
+   * - A write response in a wrong state on RXRSP lane 0 beside the same write's right response on
+       lane 1 in the same cycle (a second WriteGrant, a write Retry or a read Retry beside the Comp, a
+       Comp or a WriteGrant with an out-of-range transaction ID beside the first WriteGrant), run
+       again until the home has put the wrong one on lane 0, each dropped with LINK_ERR while the
+       right one is taken and the write completes
+     - ``link_dropped_lane_pair``
    * - Re-sent request ahead of new requests after a CreditGrant, with one TXREQ credit
      - ``link_resend_first``, and the home model's check in every test
    * - Valid and credit outputs low in every reset cycle, the first included, at power-up and in

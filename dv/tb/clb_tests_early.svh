@@ -475,12 +475,289 @@
     link_status_expect({what, ", after the Comp"}, 1'b0);
   endtask
 
+  // Two responses of one write on the two RXRSP lanes in one cycle, one of them in a wrong state
+  localparam bit [39:0] PAIR_ADDR = 40'h00_0FA0_0000;
+  localparam int PAIR_GRANT_LATENCY = 20;
+  localparam int PAIR_COMP_LATENCY = 2;
+  localparam int PAIR_ATTEMPTS = 8;
+  localparam int PAIR_WAIT = 3000;
+
+  // A forged response and the home's own response that it is placed beside
+  typedef struct {
+    string      name;
+    string      what;
+    rsp_kind_e  kind;
+    req_class_e cls;
+    bit         out_of_range;
+    rsp_kind_e  beside;
+  } pair_case_t;
+
+  // Edges of one run of the write
+  typedef struct {
+    longint   start;
+    longint   req;
+    bit [7:0] txn;
+    longint   grant;
+    bit [7:0] dbid;
+    int       grants;
+    longint   comp;
+    int       comps;
+    longint   first_dat;
+    longint   last_dat;
+    int       flits;
+    int       stray_flits;
+    longint   ack;
+    int       acks;
+    longint   b;
+    int       bs;
+    bit [1:0] bresp;
+  } pair_run_t;
+
+  // Home log index of the first response of a kind for txn after start, -1 when absent
+  function automatic int pair_rsp_index(rsp_kind_e kind, bit [7:0] txn, bit forged, longint start);
+    foreach (u_home.rsp_log[i])
+      if (u_home.rsp_log[i].rsp.kind == kind && u_home.rsp_log[i].rsp.txn_id == txn &&
+          u_home.rsp_log[i].injected == forged && u_home.rsp_log[i].cycle >= start)
+        return i;
+    return -1;
+  endfunction
+
+  // Reset, queue one write of one line and wait for its request at the home
+  task automatic pair_start(input string what, output pair_run_t r);
+    int i;
+    link_home_default();
+    u_home.set_grant_latency(PAIR_GRANT_LATENCY, PAIR_GRANT_LATENCY);
+    u_home.set_comp_latency(PAIR_COMP_LATENCY, PAIR_COMP_LATENCY);
+    do_reset(4);
+    @(negedge clk);
+    r = '{default: -1};
+    r.start = cycle;
+    link_write(8'h01, PAIR_ADDR, 1);
+    i = -1;
+    for (int waited = 0; waited < 200 && i < 0; waited++) begin
+      @(negedge clk);
+      i = early_req_index(PAIR_ADDR, 1'b1, r.start);
+    end
+    if (i < 0) begin
+      tb_error($sformatf("%s: no request reached the home", what));
+      return;
+    end
+    r.req = u_home.req_log[i].cycle;
+    r.txn = u_home.req_log[i].txn_id;
+  endtask
+
+  // Wait for the end of the write and check its data, CompAck and B against the home's own answers
+  task automatic pair_finish(input string what, inout pair_run_t r);
+    int hit;
+    ext_wait_idle(PAIR_WAIT, what);
+
+    // Collect the home's WriteGrant and Comp
+    r.grants = 0;
+    r.comps = 0;
+    foreach (u_home.rsp_log[i]) begin
+      if (u_home.rsp_log[i].injected || u_home.rsp_log[i].cycle < r.start || u_home.rsp_log[i].rsp.txn_id != r.txn)
+        continue;
+      if (u_home.rsp_log[i].rsp.kind == RSP_WRITE_GRANT) begin
+        if (r.grants == 0) begin
+          r.grant = u_home.rsp_log[i].cycle + 1;
+          r.dbid = u_home.rsp_log[i].rsp.dbid;
+        end
+        r.grants++;
+      end else if (u_home.rsp_log[i].rsp.kind == RSP_COMP) begin
+        if (r.comps == 0) r.comp = u_home.rsp_log[i].cycle + 1;
+        r.comps++;
+      end
+    end
+
+    // Collect the data, CompAcks and B
+    r.flits = 0;
+    r.stray_flits = 0;
+    foreach (u_home.txdat_log[i]) begin
+      if (u_home.txdat_log[i].sample_edge <= r.start) continue;
+      if (r.grants == 0 || u_home.txdat_log[i].dbid != r.dbid) begin
+        r.stray_flits++;
+        continue;
+      end
+      if (r.flits == 0) r.first_dat = u_home.txdat_log[i].sample_edge;
+      r.last_dat = u_home.txdat_log[i].sample_edge;
+      r.flits++;
+    end
+    r.acks = 0;
+    foreach (u_home.txrsp_log[i]) begin
+      if (u_home.txrsp_log[i].sample_edge <= r.start) continue;
+      if (r.acks == 0) r.ack = u_home.txrsp_log[i].sample_edge;
+      r.acks++;
+      if (r.grants == 0 || u_home.txrsp_log[i].dbid != r.dbid)
+        tb_error($sformatf("%s: CompAck to dbid 0x%02h at edge %0d, the home granted dbid 0x%02h", what,
+                           u_home.txrsp_log[i].dbid, u_home.txrsp_log[i].sample_edge, r.dbid));
+    end
+    r.bs = 0;
+    foreach (b_cycles[i]) begin
+      if (b_cycles[i] + 1 <= r.start) continue;
+      if (r.bs == 0) r.b = b_cycles[i] + 1;
+      r.bs++;
+    end
+    r.bresp = link_bresp[8'h01];
+    $display("[%0d] pair: %s: request at edge %0d, WriteGrant dbid 0x%02h at %0d, TXDAT from %0d to %0d, Comp at %0d, CompAck at %0d, B %s at %0d",
+             cycle, what, r.req, r.dbid, r.grant, r.first_dat, r.last_dat, r.comp, r.ack,
+             (r.bs > 0) ? ((r.bresp == 2'b00) ? "OKAY" : "SLVERR") : "none", r.b);
+
+    // Check the write against the link rules and the reference model
+    if (r.grants != 1 || r.comps != 1)
+      tb_error($sformatf("%s: the home sent %0d WriteGrants and %0d Comps, expected one of each", what, r.grants,
+                         r.comps));
+    if (r.flits != BEATS_PER_LINE || r.stray_flits != 0)
+      tb_error($sformatf("%s: %0d TXDAT flits to the granted dbid and %0d to others, expected %0d and 0", what,
+                         r.flits, r.stray_flits, BEATS_PER_LINE));
+    else if (r.first_dat <= r.grant)
+      tb_error($sformatf("%s: first TXDAT flit at edge %0d, no later than the WriteGrant at edge %0d", what,
+                         r.first_dat, r.grant));
+    if (r.acks != 1) begin
+      tb_error($sformatf("%s: %0d CompAcks on TXRSP, expected 1", what, r.acks));
+    end else begin
+      if (r.ack <= r.last_dat || r.ack <= r.comp)
+        tb_error($sformatf("%s: CompAck at edge %0d, not after both the last TXDAT flit (%0d) and the Comp (%0d)",
+                           what, r.ack, r.last_dat, r.comp));
+      hit = link_ack_cycle(PAIR_ADDR, early_ack_count(PAIR_ADDR) - 1);
+      if (hit <= r.start) tb_error($sformatf("%s: the home took no CompAck for the line", what));
+    end
+    if (r.bs != 1)
+      tb_error($sformatf("%s: %0d B responses, expected 1", what, r.bs));
+    else if (r.bresp != 2'b00)
+      tb_error($sformatf("%s: BRESP %0d, expected OKAY after a Comp with err clear", what, r.bresp));
+    else if (r.acks == 1 && r.b <= r.ack)
+      tb_error($sformatf("%s: B at edge %0d, no later than the CompAck at edge %0d", what, r.b, r.ack));
+  endtask
+
+  // Run the write alone to learn the edges of the home's WriteGrant and Comp after the request
+  task automatic pair_calibrate(output longint grant_offset, output longint comp_offset, output bit [7:0] txn);
+    pair_run_t r;
+    pair_start("write calibration", r);
+    pair_finish("write calibration", r);
+    grant_offset = r.grant - r.req;
+    comp_offset = r.comp - r.req;
+    txn = r.txn;
+    if (r.comp <= r.last_dat)
+      tb_error($sformatf("write calibration: the home's Comp at edge %0d, no later than the last TXDAT flit at %0d",
+                         r.comp, r.last_dat));
+    $display("[%0d] pair: write calibration: txn 0x%02h, WriteGrant %0d and Comp %0d edges after the request", cycle,
+             txn, grant_offset, comp_offset);
+    link_status_expect("write calibration", 1'b0);
+  endtask
+
+  // One run of a case, returning the lane of the forged flit and whether every check held
+  task automatic pair_attempt(input pair_case_t c, input int attempt, input longint grant_offset,
+                              input longint comp_offset, input bit [7:0] cal_txn, output int forged_lane,
+                              output bit pass);
+    pair_run_t r;
+    string what;
+    int errors_before;
+    int forged;
+    int own;
+    int resends;
+    longint pair_edge;
+    bit [7:0] txn;
+    bit [7:0] dbid;
+    errors_before = total_errors();
+    forged_lane = -1;
+    what = $sformatf("%s, run %0d", c.name, attempt);
+    pair_start(what, r);
+    if (r.req < 0 || r.txn != cal_txn) begin
+      tb_error($sformatf("%s: stimulus off: request txn 0x%02h, the calibration gave 0x%02h", what, r.txn, cal_txn));
+      pass = 1'b0;
+      return;
+    end
+
+    // Forge the flit for the edge of the home's own response
+    pair_edge = r.req + ((c.beside == RSP_WRITE_GRANT) ? grant_offset : comp_offset);
+    txn = c.out_of_range ? (r.txn + 8'(NUM_WR)) : r.txn;
+    dbid = (c.kind == RSP_WRITE_GRANT) ? 8'(u_home.dbid_next ^ 'h80) : 8'h00;
+    u_home.forge_rsp(pair_edge, c.kind, c.cls, txn, dbid, 1'b0);
+    while (cycle < pair_edge + 1) @(negedge clk);
+
+    // Find both flits and their lanes
+    forged = pair_rsp_index(c.kind, txn, 1'b1, r.start);
+    own = pair_rsp_index(c.beside, r.txn, 1'b0, r.start);
+    if (forged < 0 || own < 0 || u_home.rsp_log[forged].cycle + 1 != pair_edge ||
+        u_home.rsp_log[own].cycle != u_home.rsp_log[forged].cycle) begin
+      tb_error($sformatf("%s: stimulus off: forged %s and the home's %s not both sampled at edge %0d", what,
+                         c.kind.name(), c.beside.name(), pair_edge));
+    end else begin
+      forged_lane = u_home.rsp_log[forged].lane;
+      $display("[%0d] pair: %s: edge %0d: lane %0d %s cls %s txn 0x%02h dbid 0x%02h (forged), lane %0d %s txn 0x%02h (home)",
+               cycle, what, pair_edge, forged_lane, c.kind.name(), c.cls.name(), txn, dbid, u_home.rsp_log[own].lane,
+               c.beside.name(), r.txn);
+    end
+    repeat (4) @(posedge clk);
+    link_status_expect({what, ", after the pair"}, 1'b1);
+
+    // Expect the home's write to complete as if the forged flit had not come
+    pair_finish(what, r);
+    if (c.kind == RSP_WRITE_GRANT && r.dbid == dbid)
+      tb_error($sformatf("%s: stimulus off: the home granted the forged dbid 0x%02h", what, dbid));
+    link_status_expect({what, ", after the write"}, 1'b0);
+
+    // A dropped Retry is not counted, so a CreditGrant now answers no Retry
+    if (c.kind == RSP_RETRY && r.bs == 1) begin
+      u_home.inject_rsp(RSP_CREDIT_GRANT, c.cls, 8'h00, 8'h00, 1'b0);
+      repeat (40) @(posedge clk);
+      resends = 0;
+      foreach (u_home.req_log[i]) if (u_home.req_log[i].cycle > r.start && !u_home.req_log[i].allow_retry) resends++;
+      if (resends != 0) tb_error($sformatf("%s: %0d re-sends after a CreditGrant of class %s", what, resends, c.cls.name()));
+      link_status_expect({what, ", after a CreditGrant with no Retry"}, 1'b1);
+    end
+    pass = (total_errors() == errors_before);
+    $display("[%0d] pair: %s: %s", cycle, what, pass ? "pass" : "FAIL");
+  endtask
+
+  // A forged response in a wrong state on one lane beside the same write's right response on the other.
+  // The home picks the lane of a forged flit at random, so each case is run again until the forged flit
+  // has been on lane 0. Runs with the lanes the other way round are checked the same way.
+  task automatic link_dropped_lane_pair();
+    pair_case_t cases[5];
+    longint grant_offset;
+    longint comp_offset;
+    bit [7:0] cal_txn;
+    int failed;
+    cases[0] = '{"a", "second WriteGrant beside the Comp", RSP_WRITE_GRANT, CLASS_WRITE, 1'b0, RSP_COMP};
+    cases[1] = '{"b", "Comp beside the first WriteGrant", RSP_COMP, CLASS_WRITE, 1'b0, RSP_WRITE_GRANT};
+    cases[2] = '{"c", "write Retry after the WriteGrant beside the Comp", RSP_RETRY, CLASS_WRITE, 1'b0, RSP_COMP};
+    cases[3] = '{"d1", "WriteGrant with the index NUM_WR above the write's beside its first WriteGrant",
+                 RSP_WRITE_GRANT, CLASS_WRITE, 1'b1, RSP_WRITE_GRANT};
+    cases[4] = '{"d2", "read Retry naming the write beside its Comp", RSP_RETRY, CLASS_READ, 1'b0, RSP_COMP};
+
+    $display("[%0d] pair: one write of one line to 0x%010h, without forged flits", cycle, PAIR_ADDR);
+    pair_calibrate(grant_offset, comp_offset, cal_txn);
+    failed = 0;
+    foreach (cases[k]) begin
+      int lane;
+      bit pass;
+      bit case_pass;
+      $display("[%0d] pair: case %s: %s", cycle, cases[k].name, cases[k].what);
+      case_pass = 1'b1;
+      lane = -1;
+      for (int attempt = 1; attempt <= PAIR_ATTEMPTS && lane != 0; attempt++) begin
+        pair_attempt(cases[k], attempt, grant_offset, comp_offset, cal_txn, lane, pass);
+        case_pass &= pass;
+      end
+      if (lane != 0) begin
+        tb_error($sformatf("case %s: stimulus off: the forged flit never took lane 0 in %0d runs", cases[k].name,
+                           PAIR_ATTEMPTS));
+        case_pass = 1'b0;
+      end
+      if (!case_pass) failed++;
+      $display("[%0d] pair: case %s: %s", cycle, cases[k].name, case_pass ? "PASS" : "FAIL");
+    end
+    $display("[%0d] pair: %0d of %0d cases failed", cycle, failed, $size(cases));
+  endtask
+
   // Dispatcher
   task automatic run_early_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "link_early_response": link_early_response();
       "link_early_comp":     link_early_comp();
+      "link_dropped_lane_pair": link_dropped_lane_pair();
       default:               found = 1'b0;
     endcase
     if (found) $display("[%0d] early: test %s done, %0d home errors", cycle, name, u_home.errors());
