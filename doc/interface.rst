@@ -452,6 +452,11 @@ Retry outstanding, and a response for a tracker in the wrong state (for example 
 a Comp before the WriteGrant, a Retry of a request sent with allow-retry clear, read data for a read
 that was not sent).
 
+Each response is judged on its own against the state of its tracker. When both RXRSP lanes carry a
+response for one tracker in the same cycle, lane 0 counts as first. The response on lane 1 is then
+dropped if the one on lane 0 is taken, and is judged as if it came alone if the one on lane 0 is
+dropped.
+
 A response is judged against what the home could have seen when the response was sampled. A
 response or read data flit sampled at or before the clock edge at which the home samples its request
 on TXREQ (for a re-sent request, the re-send) is in the wrong state. So is a Comp sampled at or
