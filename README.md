@@ -420,12 +420,14 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
 - Each source of the home node's error record reports one error a cycle (every port, the trackers and
   the snoop unit). Other unexpected flits of that cycle are dropped without setting their port's
   sticky STATUS bit.
-- On a cache port, once flits of a snoop's data have been taken before a SnpResp that announces no
-  data, the rest of that line is BAD_ID and the line stays open, so later lines on that TXDAT channel
-  are refused as DATA_BEYOND until the next reset, against the rule that other traffic goes on. A
-  second SnpResp without data for a snoop whose first response announced data is recorded as
-  NO_WAITER, and it also makes that snoop's data flits in its own cycle and the next BAD_ID. No
-  listed test sends either.
+- The home node's snoop unit counts a snoop as outstanding from the cycle in which it accepts the
+  snoop, before the snoop flit is sent on RXSNP. A SnpResp for that snoop sampled in between is taken
+  as its response, although the cache cannot have seen the snoop. A cache that keeps the protocol never
+  sends one, and no listed test does.
+- When the system MMU's prefetch queue is full and no page leaves it, a new page pushes out the
+  oldest queued page, where the specification ("Prefetch") drops the new page. Only the choice of
+  pages walked ahead changes, never a translation, a fault record or a response. A run of the
+  prefetch unit alone showed it, and no listed test checks which page is dropped.
 - While many cache reads are parked, every tracker that ends wakes all of them, and their new
   lookups hold back new requests. With 12 reads parked across three full sets, I/O ReadOnce requests
   were served about once every 60 cycles in a scratch run of the large build. No listed test measures
@@ -434,15 +436,10 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
   the NUM_EVT reserve alone would leave, because an eviction tracker taken in the same cycle cannot
   gate the port queues in time.
 - The home node has no line or branch coverage run, no formal proofs, no synthesis and no layout yet.
-  The ingress rate of one request a cycle is not measured by a test. The home node's tests inject no
-  data flit beyond a line, predict PARK_COUNT only in `hn_cex_victim_recorded`, and check
-  SF_EVICT_COUNT within a range, because a tracker reused on the same line can hide an eviction at
-  the ports. The chain test with the bridge in front has no reset in mid-traffic.
-- When one write has two responses in one cycle and the one on lane 0 is dropped in the wrong state,
-  the one on lane 1 is dropped with it, even where it is in the right state (for example a second
-  WriteGrant on lane 0 beside the Comp on lane 1). LINK_ERR is set and the write stays outstanding
-  until the next reset. Lane 1 is masked whenever lane 0 holds any in-range write response for the
-  same tracker, rather than only one that lane 0's tracker takes. No listed test sends such a pair.
+  The ingress rate of one request a cycle is not measured by a test. The home node's tests predict
+  PARK_COUNT only in `hn_cex_victim_recorded`, and check SF_EVICT_COUNT within a range, because a
+  tracker reused on the same line can hide an eviction at the ports. The chain test with the bridge
+  in front has no reset in mid-traffic.
 - The bridge takes every RXDAT flit from its buffer in the cycle after the flit arrives, so no test
   can hold a read's first flit there. `link_retry_answered_read` places its third Retry while the
   line's last flit is in the buffer, and a Retry behind a first flit that waits there is covered only
