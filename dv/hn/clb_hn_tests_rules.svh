@@ -924,26 +924,200 @@
     $display("[%0d] case %0d: %s", cycle, n, failed ? $sformatf("FAIL (%0d errors)", errors - first_errors) : "pass");
   endtask
 
-  // Snoop data cut short by its SnpResp without data, followed by a WriteBack, by a later snoop's data,
-  // and by the data of a snoop held beside. Each case starts from reset.
+  // One case of snoop data cut short with the next line right behind it. Caches 0 and 1 share A, cache 1
+  // reads it unique, and cache 0 sends beat 0 of snoop data for A at edge N and its SnpResp without data
+  // at N + 1. The next line on cache 0's TXDAT starts at N + 1 + gap, and it is either the data of a
+  // snoop of B held beside A's, whose SnpResp with data goes at N + 2, or the line of a WriteBack of B
+  // whose WriteGrant came while A's snoop was held.
+  task automatic tight_cut_case(input int n, input int gap, input bit write_next, input laddr_t a, input laddr_t b,
+                                output bit failed);
+    clb_hn_creq qa;
+    clb_hn_creq qb;
+    clb_hn_creq w;
+    csnp_t sa;
+    csnp_t sb;
+    made_flit_t a_flits[$];
+    made_flit_t b_flits[$];
+    made_flit_t flits[$];
+    line_t shared;
+    line_t held;
+    bit [31:0] info;
+    bit [31:0] status;
+    longint edge_n;
+    longint start;
+    longint writes;
+    int first_errors;
+    int saved[2];
+    int clean_pct;
+    int pool;
+    int dbid;
+    bit cancel;
+    bit found;
+    first_errors = errors;
+    $display("[%0d] case %0d: snoop data cut short, then %s from %0d edge%s after its SnpResp without data", cycle, n,
+             write_next ? "a WriteBack's line" : "snoop data of a snoop held beside", gap, (gap == 1) ? "" : "s");
+
+    // Share A between caches 0 and 1, and make B dirty in cache 0
+    clean_pct = caches[0].clean_data_pct;
+    caches[0].clean_data_pct = 0;
+    cache_op(0, CREQ_READ_SHARED, a);
+    cache_op(1, CREQ_READ_SHARED, a);
+    expect_state(0, a, CS_SC, $sformatf("case %0d: A in cache 0", n));
+    expect_state(1, a, CS_SC, $sformatf("case %0d: A in cache 1", n));
+    shared = model.image(a);
+    make_dirty(0, b);
+    held = caches[0].data[b];
+
+    // Read A unique from cache 1, and B too when its snoop data is the next line, and take the snoops
+    hold_answers(0, saved);
+    qa = caches[1].issue(CREQ_READ_UNIQUE, a);
+    take_held_snoop(0, a, sa, found);
+    if (found && !write_next) begin
+      qb = caches[1].issue(CREQ_READ_UNIQUE, b);
+      take_held_snoop(0, b, sb, found);
+    end
+    release_answers(0, saved);
+    caches[0].clean_data_pct = clean_pct;
+    if (!found) begin
+      failed = 1;
+      $display("[%0d] case %0d: FAIL (%0d errors)", cycle, n, errors - first_errors);
+      return;
+    end
+
+    // Hold cache 0's TXDAT credits until the WriteGrant of B, then take the line from the cache to send it here.
+    // The cache would send beat 0 in the edge that samples the WriteGrant, so its credits go back only once the
+    // line is out of its queue.
+    if (write_next) begin
+      pool = caches[0].cr_dat.held;
+      caches[0].cr_dat.held = 0;
+      writes = slave.aw_count;
+      w = caches[0].issue(CREQ_WRITE_BACK, b);
+      start = cycle;
+      while (caches[0].dat_q.size() == 0 && cycle - start < 2000) begin
+        @(negedge clk);
+        pool += caches[0].cr_dat.held;
+        caches[0].cr_dat.held = 0;
+      end
+      found = caches[0].dat_q.size() == 1 && caches[0].dat_beat == 0 && caches[0].dat_q[0].f.kind == CDAT_WRITE &&
+              int'(caches[0].dat_q[0].f.id) == w.dbid;
+      if (!found) begin
+        tb_error($sformatf("case %0d: no WriteGrant for the WriteBack of B in 2000 cycles (%0d lines queued)", n,
+                           caches[0].dat_q.size()));
+        caches[0].cr_dat.held = pool;
+        failed = 1;
+        $display("[%0d] case %0d: FAIL (%0d errors)", cycle, n, errors - first_errors);
+        return;
+      end
+      dbid = w.dbid;
+      cancel = caches[0].dat_q[0].f.cancel;
+      void'(caches[0].dat_q.pop_front());
+      caches[0].cr_dat.held = pool;
+      $display("[%0d] case %0d: WriteGrant of B with dbid %0d, A's snoop on tracker %0d", cycle, n, dbid, sa.txn_id);
+    end
+
+    // Send A's beat 0 at N and its SnpResp without data at N + 1, then the next line from N + 1 + gap
+    edge_n = cycle + 1;
+    a_flits.push_back(made_dat(edge_n, sa.txn_id, 0, ~shared, 0));
+    a_flits.push_back(made_rsp(edge_n + 1, sa.txn_id, 0, 1));
+    caches[0].st[a] = CS_I;
+    if (write_next) begin
+      for (int k = 0; k < BEATS; k++) begin
+        made_flit_t m;
+        m = made_dat(edge_n + 1 + gap + k, dbid, k, held, 1);
+        m.dat.kind = CDAT_WRITE;
+        m.dat.dirty = 1'b0;
+        m.dat.cancel = cancel;
+        b_flits.push_back(m);
+      end
+    end else begin
+      for (int k = 0; k < BEATS; k++) b_flits.push_back(made_dat(edge_n + 1 + gap + k, sb.txn_id, k, held, 1));
+      b_flits.push_back(made_rsp(edge_n + 2, sb.txn_id, 1, 1));
+      caches[0].st[b] = CS_I;
+    end
+    flits = {a_flits, b_flits};
+    start_flit_log(0);
+    send_made_flits(0, flits);
+    repeat (2) @(negedge clk);
+    flit_log_on = 0;
+
+    // Measure the stimulus at the port
+    $display("[%0d] case %0d: N = %0d; SnpUnique of A tracker %0d, %s", cycle, n, edge_n, sa.txn_id,
+             logged_edges(sa.txn_id));
+    expect_logged(n, sa.txn_id, a_flits);
+    if (write_next) begin
+      string edges;
+      edges = "";
+      foreach (b_flits[f]) begin
+        bit hit;
+        hit = 0;
+        foreach (log_dat[i]) if (log_dat[i].cycle == b_flits[f].at && log_dat[i].f == b_flits[f].dat) hit = 1;
+        if (!hit)
+          tb_error($sformatf("testbench: case %0d: WriteBack beat %0d was not sampled at edge %0d", n, f, b_flits[f].at));
+      end
+      foreach (log_dat[i])
+        if (log_dat[i].f.kind == CDAT_WRITE) edges = {edges, $sformatf(" %0d (beat %0d)", log_dat[i].cycle, log_dat[i].f.beat)};
+      $display("[%0d] case %0d: WriteBack of B dbid %0d, write data%s", cycle, n, dbid, edges);
+    end else begin
+      $display("[%0d] case %0d: SnpUnique of B tracker %0d, %s", cycle, n, sb.txn_id, logged_edges(sb.txn_id));
+      expect_logged(n, sb.txn_id, b_flits);
+    end
+    if (log_dat.size() != 1 + BEATS)
+      tb_error($sformatf("testbench: case %0d: %0d flits on cache 0 TXDAT, made %0d", n, log_dat.size(), 1 + BEATS));
+
+    // Check that A's requester completes from memory and that B's line was taken whole
+    expect_read(n, qa, CS_UC, shared, "cache 1's ReadUnique of A");
+    if (write_next) begin
+      start = cycle;
+      while (!(w.done && slave.aw_count != writes && slave.idle()) && cycle - start < 2000) @(negedge clk);
+      if (!w.done) tb_error($sformatf("case %0d: no Comp for the WriteBack of B after 2000 cycles", n));
+      if (slave.aw_count - writes != 1 || !slave.idle())
+        tb_error($sformatf("case %0d: %0d memory writes made and %0s for the WriteBack of B", n,
+                           slave.aw_count - writes, slave.idle() ? "all answered" : "some still open"));
+      else if (mem.peek(b) != held)
+        tb_error($sformatf("case %0d: memory line B after the WriteBack: %s", n, model.first_diff(mem.peek(b), held, '1)));
+      else $display("[%0d] case %0d: the WriteBack's line of B reached memory", cycle, n);
+    end else begin
+      expect_read(n, qb, CS_UD, held, "cache 1's ReadUnique of B");
+    end
+    expect_credits_back(n);
+    if (mem.peek(a) != shared) tb_error($sformatf("case %0d: memory line A was written", n));
+
+    // Check that nothing was recorded, because A's beat 0 came before its response and the next line was legal
+    expect_no_record(n, "the cut line and the line behind it");
+    apb_read(REG_ERR_INFO, info);
+    apb_read(REG_STATUS, status);
+    $display("[%0d] case %0d: ERR_INFO 0x%08h, STATUS 0x%08h", cycle, n, info, status);
+
+    failed = errors != first_errors;
+    $display("[%0d] case %0d: %s", cycle, n, failed ? $sformatf("FAIL (%0d errors)", errors - first_errors) : "pass");
+  endtask
+
+  // Snoop data cut short by its SnpResp without data, followed by a WriteBack, by a later snoop's data, by
+  // the data of a snoop held beside, and right behind the cut by the held snoop's data or a WriteBack's
+  // line. Each case starts from reset.
   task automatic test_err_cut_snpdat_line();
-    bit failed[3];
+    string names[6];
+    bit failed[6];
+    names = '{"WriteBack after", "later snoop data after", "snoop data held beside",
+              "snoop data in the edge of the cut", "snoop data one edge after the cut",
+              "WriteBack in the edge of the cut"};
     wait_ready();
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 6; k++) begin
       if (k != 0) begin
         system_reset();
         release_reset();
         wait_ready();
       end
-      cut_line_case(k + 1, k, dline(2 * k), dline(2 * k + 1), failed[k]);
+      if (k < 3) cut_line_case(k + 1, k, dline(2 * k), dline(2 * k + 1), failed[k]);
+      else tight_cut_case(k + 1, (k == 4) ? 1 : 0, k == 5, dline(2 * k), dline(2 * k + 1), failed[k]);
     end
-    if (failed[2]) begin
+    if (failed[5]) begin
       system_reset();
       release_reset();
       wait_ready();
     end
-    $display("[%0d] cases: WriteBack after %s, later snoop data after %s, snoop data held beside %s", cycle,
-             failed[0] ? "FAIL" : "pass", failed[1] ? "FAIL" : "pass", failed[2] ? "FAIL" : "pass");
+    $display("[%0d] cases:", cycle);
+    foreach (names[k]) $display("  %0d %s: %s", k + 1, names[k], failed[k] ? "FAIL" : "pass");
     finish_test();
   endtask
 
