@@ -325,9 +325,11 @@ Other features
      - ``link_early_response``, ``link_early_comp``
    * - A write response in a wrong state on RXRSP lane 0 beside the same write's right response on
        lane 1 in the same cycle (a second WriteGrant, a write Retry or a read Retry beside the Comp, a
-       Comp or a WriteGrant with an out-of-range transaction ID beside the first WriteGrant), run
-       again until the home has put the wrong one on lane 0, each dropped with LINK_ERR while the
-       right one is taken and the write completes
+       Comp or a WriteGrant with an out-of-range transaction ID beside the first WriteGrant, and in
+       case e a Comp beside the Retry of a write sent with allow-retry set), run again until the home
+       has put the wrong one on lane 0, each dropped with LINK_ERR while the right one is taken and the
+       write completes. In case e the CreditGrant is taken and the write is re-sent once with
+       allow-retry clear before its WriteGrant, data, Comp, single CompAck and OKAY response.
      - ``link_dropped_lane_pair``
    * - Re-sent request ahead of new requests after a CreditGrant, with one TXREQ credit
      - ``link_resend_first``, and the home model's check in every test

@@ -481,6 +481,8 @@
   localparam int PAIR_COMP_LATENCY = 2;
   localparam int PAIR_ATTEMPTS = 8;
   localparam int PAIR_WAIT = 3000;
+  localparam int PAIR_RETRY_LATENCY = 6;
+  localparam int PAIR_CREDIT_DELAY = 10;
 
   // A forged response and the home's own response that it is placed beside
   typedef struct {
@@ -522,12 +524,16 @@
     return -1;
   endfunction
 
-  // Reset, queue one write of one line and wait for its request at the home
-  task automatic pair_start(input string what, output pair_run_t r);
+  // Reset, queue one write of one line and wait for its request at the home, which retries it when asked
+  task automatic pair_start(input string what, input bit retried, output pair_run_t r);
     int i;
     link_home_default();
     u_home.set_grant_latency(PAIR_GRANT_LATENCY, PAIR_GRANT_LATENCY);
     u_home.set_comp_latency(PAIR_COMP_LATENCY, PAIR_COMP_LATENCY);
+    if (retried) begin
+      u_home.set_retry(0, PAIR_RETRY_LATENCY, PAIR_RETRY_LATENCY, 8, 24);
+      u_home.force_retry(PAIR_ADDR, 1, PAIR_CREDIT_DELAY);
+    end
     do_reset(4);
     @(negedge clk);
     r = '{default: -1};
@@ -632,7 +638,7 @@
   // Run the write alone to learn the edges of the home's WriteGrant and Comp after the request
   task automatic pair_calibrate(output longint grant_offset, output longint comp_offset, output bit [7:0] txn);
     pair_run_t r;
-    pair_start("write calibration", r);
+    pair_start("write calibration", 1'b0, r);
     pair_finish("write calibration", r);
     grant_offset = r.grant - r.req;
     comp_offset = r.comp - r.req;
@@ -645,10 +651,87 @@
     link_status_expect("write calibration", 1'b0);
   endtask
 
+  // Check that a retried write got one Retry and one CreditGrant and was re-sent once after the grant
+  task automatic pair_check_retry(input string what, input pair_run_t r, output longint retry_edge);
+    int retries;
+    int credits;
+    int firsts;
+    int resends;
+    longint credit_edge;
+    longint resend_edge;
+    bit [7:0] resend_txn;
+    retry_edge = -1;
+    credit_edge = -1;
+    resend_edge = -1;
+    resend_txn = '0;
+
+    // Collect the home's Retry and CreditGrant
+    retries = 0;
+    credits = 0;
+    foreach (u_home.rsp_log[i]) begin
+      if (u_home.rsp_log[i].injected || u_home.rsp_log[i].cycle < r.start) continue;
+      if (u_home.rsp_log[i].rsp.kind == RSP_RETRY) begin
+        if (retries == 0) retry_edge = u_home.rsp_log[i].cycle + 1;
+        retries++;
+        if (u_home.rsp_log[i].rsp.txn_id != r.txn || u_home.rsp_log[i].rsp.cls != CLASS_WRITE)
+          tb_error($sformatf("%s: stimulus off: the home sent a Retry of class %s for txn 0x%02h", what,
+                             u_home.rsp_log[i].rsp.cls.name(), u_home.rsp_log[i].rsp.txn_id));
+      end else if (u_home.rsp_log[i].rsp.kind == RSP_CREDIT_GRANT) begin
+        if (credits == 0) credit_edge = u_home.rsp_log[i].cycle + 1;
+        credits++;
+      end
+    end
+    if (retries != 1 || credits != 1 || credit_edge <= retry_edge)
+      tb_error($sformatf("%s: stimulus off: the home sent %0d Retries and %0d CreditGrants (edges %0d and %0d)", what,
+                         retries, credits, retry_edge, credit_edge));
+
+    // Collect the requests and re-sends of the line
+    firsts = 0;
+    resends = 0;
+    foreach (u_home.req_log[i]) begin
+      if (u_home.req_log[i].cycle <= r.start || u_home.req_log[i].line != link_line(PAIR_ADDR)) continue;
+      if (u_home.req_log[i].allow_retry) begin
+        firsts++;
+      end else begin
+        if (resends == 0) begin
+          resend_edge = u_home.req_log[i].cycle;
+          resend_txn = u_home.req_log[i].txn_id;
+        end
+        resends++;
+      end
+    end
+    $display("[%0d] pair: %s: Retry at edge %0d, CreditGrant at %0d, re-send txn 0x%02h at %0d", cycle, what,
+             retry_edge, credit_edge, resend_txn, resend_edge);
+
+    // Expect one re-send with allow-retry clear after the CreditGrant
+    if (firsts != 1)
+      tb_error($sformatf("%s: %0d requests with allow-retry set, expected 1", what, firsts));
+    if (resends != 1)
+      tb_error($sformatf("%s: %0d re-sends with allow-retry clear, expected 1 after the CreditGrant", what, resends));
+    else if (resend_txn != r.txn || resend_edge <= credit_edge)
+      tb_error($sformatf("%s: re-send txn 0x%02h at edge %0d, expected txn 0x%02h after the CreditGrant at edge %0d",
+                         what, resend_txn, resend_edge, r.txn, credit_edge));
+  endtask
+
+  // Run the retried write alone to learn the edge of the home's Retry after the request
+  task automatic pair_calibrate_retry(input bit [7:0] cal_txn, output longint retry_offset);
+    pair_run_t r;
+    longint retry_edge;
+    pair_start("retried write calibration", 1'b1, r);
+    pair_finish("retried write calibration", r);
+    pair_check_retry("retried write calibration", r, retry_edge);
+    retry_offset = retry_edge - r.req;
+    if (r.txn != cal_txn)
+      tb_error($sformatf("retried write calibration: stimulus off: request txn 0x%02h, the first calibration gave 0x%02h",
+                         r.txn, cal_txn));
+    $display("[%0d] pair: retried write calibration: Retry %0d edges after the request", cycle, retry_offset);
+    link_status_expect("retried write calibration", 1'b0);
+  endtask
+
   // One run of a case, returning the lane of the forged flit and whether every check held
   task automatic pair_attempt(input pair_case_t c, input int attempt, input longint grant_offset,
-                              input longint comp_offset, input bit [7:0] cal_txn, output int forged_lane,
-                              output bit pass);
+                              input longint comp_offset, input longint retry_offset, input bit [7:0] cal_txn,
+                              output int forged_lane, output bit pass);
     pair_run_t r;
     string what;
     int errors_before;
@@ -656,12 +739,13 @@
     int own;
     int resends;
     longint pair_edge;
+    longint retry_edge;
     bit [7:0] txn;
     bit [7:0] dbid;
     errors_before = total_errors();
     forged_lane = -1;
     what = $sformatf("%s, run %0d", c.name, attempt);
-    pair_start(what, r);
+    pair_start(what, c.beside == RSP_RETRY, r);
     if (r.req < 0 || r.txn != cal_txn) begin
       tb_error($sformatf("%s: stimulus off: request txn 0x%02h, the calibration gave 0x%02h", what, r.txn, cal_txn));
       pass = 1'b0;
@@ -669,7 +753,11 @@
     end
 
     // Forge the flit for the edge of the home's own response
-    pair_edge = r.req + ((c.beside == RSP_WRITE_GRANT) ? grant_offset : comp_offset);
+    case (c.beside)
+      RSP_WRITE_GRANT: pair_edge = r.req + grant_offset;
+      RSP_RETRY:       pair_edge = r.req + retry_offset;
+      default:         pair_edge = r.req + comp_offset;
+    endcase
     txn = c.out_of_range ? (r.txn + 8'(NUM_WR)) : r.txn;
     dbid = (c.kind == RSP_WRITE_GRANT) ? 8'(u_home.dbid_next ^ 'h80) : 8'h00;
     u_home.forge_rsp(pair_edge, c.kind, c.cls, txn, dbid, 1'b0);
@@ -693,6 +781,7 @@
 
     // Expect the home's write to complete as if the forged flit had not come
     pair_finish(what, r);
+    if (c.beside == RSP_RETRY) pair_check_retry(what, r, retry_edge);
     if (c.kind == RSP_WRITE_GRANT && r.dbid == dbid)
       tb_error($sformatf("%s: stimulus off: the home granted the forged dbid 0x%02h", what, dbid));
     link_status_expect({what, ", after the write"}, 1'b0);
@@ -712,11 +801,13 @@
 
   // A forged response in a wrong state on one lane beside the same write's right response on the other.
   // The home picks the lane of a forged flit at random, so each case is run again until the forged flit
-  // has been on lane 0. Runs with the lanes the other way round are checked the same way.
+  // has been on lane 0. Runs with the lanes the other way round are checked the same way. The retried
+  // write is calibrated only when its case comes, so that the earlier cases keep their random traffic.
   task automatic link_dropped_lane_pair();
-    pair_case_t cases[5];
+    pair_case_t cases[6];
     longint grant_offset;
     longint comp_offset;
+    longint retry_offset;
     bit [7:0] cal_txn;
     int failed;
     cases[0] = '{"a", "second WriteGrant beside the Comp", RSP_WRITE_GRANT, CLASS_WRITE, 1'b0, RSP_COMP};
@@ -725,9 +816,12 @@
     cases[3] = '{"d1", "WriteGrant with the index NUM_WR above the write's beside its first WriteGrant",
                  RSP_WRITE_GRANT, CLASS_WRITE, 1'b1, RSP_WRITE_GRANT};
     cases[4] = '{"d2", "read Retry naming the write beside its Comp", RSP_RETRY, CLASS_READ, 1'b0, RSP_COMP};
+    cases[5] = '{"e", "Comp before the WriteGrant beside the write's Retry, then the CreditGrant", RSP_COMP,
+                 CLASS_WRITE, 1'b0, RSP_RETRY};
 
     $display("[%0d] pair: one write of one line to 0x%010h, without forged flits", cycle, PAIR_ADDR);
     pair_calibrate(grant_offset, comp_offset, cal_txn);
+    retry_offset = -1;
     failed = 0;
     foreach (cases[k]) begin
       int lane;
@@ -736,8 +830,17 @@
       $display("[%0d] pair: case %s: %s", cycle, cases[k].name, cases[k].what);
       case_pass = 1'b1;
       lane = -1;
+      if (cases[k].beside == RSP_RETRY && retry_offset < 0) begin
+        int errors_before;
+        errors_before = total_errors();
+        pair_calibrate_retry(cal_txn, retry_offset);
+        if (total_errors() != errors_before || retry_offset <= 0) begin
+          tb_error($sformatf("case %s: the retried write failed alone, Retry offset %0d", cases[k].name, retry_offset));
+          case_pass = 1'b0;
+        end
+      end
       for (int attempt = 1; attempt <= PAIR_ATTEMPTS && lane != 0; attempt++) begin
-        pair_attempt(cases[k], attempt, grant_offset, comp_offset, cal_txn, lane, pass);
+        pair_attempt(cases[k], attempt, grant_offset, comp_offset, retry_offset, cal_txn, lane, pass);
         case_pass &= pass;
       end
       if (lane != 0) begin
