@@ -252,8 +252,8 @@ are listed in `tools/README.rst`.
 | Branch coverage of the RTL | 90% | 97.8% (large), 97.8% (small) | as above | `make coverage` |
 | Cover points of the test plan | every one hit | 41 of 41 hit in each build | both builds | `make coverage` |
 | Mutants killed | 28 of 30, at most 2 waived | 28 killed, 2 waived with their reasons | `dv/mutants/waivers.tsv` | `make mutants` |
-| Worst setup slack at 360 MHz, large build | 0 ps or more | +79.7 ps by the layout estimate, +186.1 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
-| Cells, large build | none | 194,374, of which 40,334 registers | area 37,387.7 um2 | `make synth` |
+| Worst setup slack at 360 MHz, large build | 0 ps or more | +84.1 ps by the layout estimate, +188.3 ps with ideal clocks | ASAP7 slow corner, 7 fakeram7_64x256 macros | `make synth` |
+| Cells, large build | none | 194,399, of which 40,336 registers | area 37,342.9 um2 | `make synth` |
 
 The bandwidth figures are printed by each run with its conditions. Peak is one data beat a cycle.
 The write bandwidth seeds are listed in `dv/tests/cases/perf.list`, and each run also prints the mean
@@ -348,16 +348,16 @@ The full-size design is synthesized and timed by `make synth`. It has about 200,
 `make pnr` lays out a reduced build from the same `syn/config.mk` and `syn/constraints.sdc`
 (`CLB_SIZE=reduced`): DATA_W=256, NUM_RD=18, NUM_WR=8, NUM_REGIONS=2. That is the smallest size that
 keeps the 256-bit data path and maps both buffers to fakeram7_64x256 macros (seven macros, placed with
-their halo). The reset is timed from the clock tree on. The layout took 2 min 20 s on four cores
-(`PNR_CORES=4`), after 52 s of synthesis, on a machine busy with other builds.
+their halo). The reset is timed from the clock tree on. The layout took 2 min 16 s on four cores
+(`PNR_CORES=4`), after 7 s of synthesis, on a machine busy with other builds.
 
 | Figure | Required | Measured | Target of make |
 |---|---|---|---|
-| Cells after layout | none | 69,844 standard cells, 7 RAM macros (55,742 after synthesis, 14,265 of them registers) | `make pnr` |
-| Area and utilization | none | 9,415.6 um2 of cells, 10,892.7 um2 of macros, 42.9% | `make pnr` |
-| Routed nets, router DRC | all routed, no violation | 72,199 of 72,199, 0 | `make pnr` |
-| Setup slack, WC and BC | 0 ps or more | +239.1 ps and +730.6 ps, no negative slack | `make pnr` |
-| Hold slack, WC and BC | 0 ps or more | +64.8 ps and +8.6 ps, no negative slack | `make pnr` |
+| Cells after layout | none | 70,632 standard cells, 7 RAM macros (55,723 after synthesis, 14,265 of them registers) | `make pnr` |
+| Area and utilization | none | 9,480.9 um2 of cells, 10,892.7 um2 of macros, 43.1% | `make pnr` |
+| Routed nets, router DRC | all routed, no violation | 72,701 of 72,701, 0 | `make pnr` |
+| Setup slack, WC and BC | 0 ps or more | +276.5 ps and +742.0 ps, no negative slack | `make pnr` |
+| Hold slack, WC and BC | 0 ps or more | +61.7 ps and +9.6 ps, no negative slack | `make pnr` |
 | Routed netlist against its RTL | equivalent | equivalent, with no x in the reference to let a difference pass, macros compared at their pins, 14 s on four threads | `make eq` |
 | Synthesized netlist in the simulator | passes | `test_smoke` and `link_oldest_retried` pass | `make gls` |
 | Routed netlist in the simulator | passes | `test_smoke` passes | `make gls` |
