@@ -153,14 +153,14 @@ Results
 Bridge
 ~~~~~~
 
-Measured by ``make coverage`` on both builds, 88 runs of each build (the
+Measured by ``make coverage`` on both builds, 89 runs of each build (the
 first listed seed of each test, without the ``perf_`` tests), merged per build.
 
 ============== ===================== ===================== ============
 Build          Lines                 Branches              Cover points
 ============== ===================== ===================== ============
-Large          1518 of 1521 (99.8%)  971 of 993 (97.8%)    41 of 41
-Small          1518 of 1521 (99.8%)  971 of 993 (97.8%)    41 of 41
+Large          1521 of 1524 (99.8%)  973 of 995 (97.8%)    41 of 41
+Small          1521 of 1524 (99.8%)  973 of 995 (97.8%)    41 of 41
 ============== ===================== ===================== ============
 
 These points are not hit in either build:

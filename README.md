@@ -213,7 +213,7 @@ Three changes keep that time down:
 
 - When `make test` and `make coverage` run in one make call, as in CI, `make test` leaves to
   coverage the runs that coverage makes in Verilator (the first listed seed of each test and build,
-  320 of 516 runs), and coverage judges them against their lists. Each of these runs is therefore
+  328 of 536 runs), and coverage judges them against their lists. Each of these runs is therefore
   made once. Runs from a random initial state stay in the simulator, which runs them in four states.
   `make test` on its own still runs every listed run in the simulator.
 - The random soaks (`test_random`, `test_random_strong` and both W-after-R soaks) run 200
