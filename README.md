@@ -199,15 +199,12 @@ make lint test elab coverage formal mutants
 | `make formal` | SymbiYosys proofs of the six properties of the bridge and the MMU, unit by unit, and bounded checks of the bridge's on the whole bridge (see [formal/README.rst](formal/README.rst)); the home node has no proofs yet |
 | `make mutants` | plants each deliberate test bug of `dv/mutants/mutants.tsv` (bridge), `dv/mutants/mmu_mutants.tsv` (MMU) and `dv/mutants/hn_mutants.tsv` (home node) in a copy of the RTL and checks that its test fails |
 
-`.ci/run` installs what these need and runs the same command. On a clean clone of this version with
-an empty HOME, it passed in 52 min 23 s on this 8-core machine while other test runs were using it.
-The last two-core time was measured on an earlier version, before the response checks added eight
-test runs and a proof task with its witness: two clean clones, started together, passed in
-31 min 17 s pinned to six cores (`taskset -c 2-7`) and in 60 min 45 s pinned to the other two
-(`taskset -c 0,1`), within the 100 minutes that CI is allowed on a two-core machine. Those two runs
-shared the machine's memory and caches for the first 31 minutes, so the two-core time is on the
-high side. On two cores, `make test` took about 11 minutes, `make coverage` about 29,
-`make formal` about 13 and `make mutants` about 7.
+`.ci/run` installs what these need and runs the same command. Two clean clones of this version, each
+with an empty HOME and started together on this 8-core machine, passed in 33 min 31 s pinned to six
+cores (`taskset -c 2-7`) and in 65 min 58 s pinned to the other two (`taskset -c 0,1`), within the
+100 minutes that CI is allowed on a two-core machine. Those two runs shared the machine's memory and
+caches for the first 33 minutes, so the two-core time is on the high side. On two cores, `make test`
+took about 11 minutes, `make coverage` about 26, `make formal` about 15 and `make mutants` about 8.
 
 Three changes keep that time down:
 
@@ -449,9 +446,7 @@ has no RAM macros. Its layout took 95 s on two cores (`PNR_CORES=2`).
   free read trackers, or on a read on the same ID as a held read, hangs the port. The specification
   states this as a rule for the masters, and `test_pend_held_reads_one_free` runs the largest legal
   case.
-- The two-core CI time of this version is not measured. The last measurement, 60 min 45 s, is of an
-  earlier version with eight fewer test runs and without the proof task `rd_retry` and its witness.
-- The reduced layout has 55,742 cells after synthesis, above the 40,000 cells at which a block is laid
+- The reduced layout has 55,723 cells after synthesis, above the 40,000 cells at which a block is laid
   out at reduced size. No smaller size keeps the 256-bit data path with both buffers in macros, and no
   unit-by-unit layout was run.
 - The whole-bridge checks of `make formal` are bounded. The whole-bridge read order check is not in
