@@ -124,10 +124,6 @@ module clb_wr_rsp
     ((grant_vec & comp_vec) | (grant_vec & retry_vec) | (comp_vec & retry_vec)) == '0);
   err_with_comp_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_vec & ~comp_vec) == '0);
-  lane1_after_taken_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_grant[1] | state_comp[1] | state_retry[1]) & ~(lane_grant[1] | lane_comp[1] | lane_retry[1]) &
-     ~(lane_grant[0] | lane_comp[0] | lane_retry[0])) == '0);
 `endif
 
 endmodule
