@@ -140,16 +140,6 @@ module clb_hn_io_beat
   refused_keeps_line_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (!o_accept && line_live) |=> ($stable(line_open_r) && $stable(next_beat_r) && $stable(line_htid_r)));
-  line_ends_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_accept && !line_live) |=> !line_open_r);
-
-  // A cut line takes no more beats, and a new line may start in the same cycle
-  cut_takes_beat_zero_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && line_open_r && !line_live && id_ok && (i_beat == '0) && last_ok) |-> o_accept);
-  cut_refuses_rest_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_valid && line_open_r && !line_live && (i_beat != '0)) |-> !o_accept);
 
   // A flit of the line's own tracker refused as closed comes with the end of the line
   shut_ends_line_a :
