@@ -57,24 +57,7 @@
 
   // The record and sticky bit of an unexpected flit, then clear both
   task automatic expect_record(input bit [31:0] word, input bit cpu, input int port, input string what);
-    bit [31:0] v;
-    bit [31:0] sticky;
-    repeat (20) @(negedge clk);
-    apb_read(REG_ERR_INFO, v);
-    if (v != word)
-      tb_error($sformatf("%s: ERR_INFO 0x%08h (kind %0d), expected 0x%08h (kind %0d)", what, v, v[7:4], word,
-                         word[7:4]));
-    else $display("[%0d] %s: ERR_INFO 0x%08h", cycle, what, v);
-    expect_reg(REG_ERR_ADDR_LO, 0, {what, ": ERR_ADDR_LO"});
-    expect_reg(REG_ERR_ADDR_HI, 0, {what, ": ERR_ADDR_HI"});
-    sticky = cpu ? (32'h1000 << port) : (32'h100 << port);
-    apb_read(REG_STATUS, v);
-    if ((v & STATUS_ERR_BITS) != sticky)
-      tb_error($sformatf("%s: STATUS 0x%08h, expected error bits 0x%08h", what, v, sticky));
-    apb_write(REG_ERR_INFO, 1);
-    apb_write(REG_STATUS, sticky);
-    expect_reg(REG_ERR_INFO, 0, {what, ": ERR_INFO after clearing"}, 32'h1);
-    expect_reg(REG_STATUS, 0, {what, ": STATUS after clearing"}, STATUS_ERR_BITS);
+    drop_expect_record('{word}, '{'0}, drop_sticky(cpu, port), what);
   endtask
 
   // A write's line sent a second time to its dbid, right after the first copy and after the Comp
